@@ -1,0 +1,112 @@
+====================================
+Fusilier-PF microarchitecture
+====================================
+
+.. sectnum::
+
+Design
+======
+
+The datapath is a chain of fixed-schedule units with no backpressure between them. Every unit starts an event on a strobe from the unit before it, runs a program of fixed length whatever the occupancy, and hands the event on at a fixed offset. Absent objects are masked slots and never skipped cycles. Constant latency follows from this structure and is checked by assertions. The only flow control is at the output port.
+
+The units are listed below in dataflow order.
+
+========= ========================================================================
+Unit      Job
+========= ========================================================================
+fu_in     Frames the five links, checks and converts words, stores objects, closes events
+fu_link   Links tracks to clusters and muons with 20 dR2 lanes in two passes
+fu_esum   Sums linked track pT per cluster, calibrates clusters, writes the neutral list
+fu_pv     Chooses the vertex, removes charged pile-up, writes references and charged payloads
+fu_puppi  Weighs 32 neutrals with 16 pair units in two passes
+fu_sort   Sorts charged and neutral keys and merges them to the top 32
+fu_out    Builds and emits the output words at fixed latency, applies the drop rule
+fu_csr    APB registers, the two configuration banks and their tables
+========= ========================================================================
+
+Every event carries a descriptor from fu_in to fu_out. Its layout is in ``rtl/include/fu_descriptor.vh``. It holds the event ID, mode, configuration bank, two slot counters that select the banks of per-event stores, the vertex positions and valid bits, the object counts after mode masking, and the error flags collected so far. Each unit reads configuration from the bank that its event's descriptor names.
+
+Schedule
+========
+
+T0 is the cycle in which fu_in raises ``in_close``. It is CLOSE_OFFSET = 4 cycles after C, the cycle of the event's last input word. All offsets below are in cycles after T0 and are set once in ``rtl/include/fu_schedule.vh``.
+
+============================ ========== =================================================
+Strobe or window             Offset     Meaning
+============================ ========== =================================================
+in_bank_latch                -1         Close accepted, fu_csr tags the bank and applies a pending swap
+in_close                     0          Descriptor valid, every store and lane register of the event readable
+track reads, pass 1          0 to 29    fu_link reads track t at T0 + t
+track reads, pass 2          30 to 59   fu_link reads track t at T0 + 30 + t
+link_start                   38         First per-track result, then one per cycle for TRACKS slots
+pv_start                     41         First charged key, then one per cycle for TRACKS slots
+pv_done                      72         Reference count valid
+esum_done                    116        Neutral list complete, keep and reference masks valid
+puppi_start                  172        First neutral key of block 0
+second key block             202        First neutral key of block 1
+puppi_done                   217        Last neutral key, final descriptor
+sort_start                   240        First sorted index, then one per cycle
+last output word             292        Last word on the output port, C + 296
+============================ ========== =================================================
+
+Words of the next event can be written from T0 + 1. Every resource serves one event per 63 cycles, and a store whose contents live longer than 63 cycles is banked per event.
+
+Internal interfaces
+===================
+
+The port list of every unit is fixed by its instance in ``rtl/fu_top.v``. Every read port of a store has one cycle of latency. The read data is valid in the cycle after the read enable and holds until the next read.
+
+Input to linker
+---------------
+
+``in_lane_records`` holds the lane records of the arriving event, hadronic clusters 0 to HADRONIC-1 first, then EM clusters, then muons, each LANE_RECORD_WIDTH bits wide. They are stable in T0, and fu_link copies them at the end of T0. The counts in the descriptor say which entries are valid. The em bit of a hadronic lane record is the raw em_flag, and fu_link applies the mode.
+
+The track store has two banks selected by ``link_track_read_bank``, which is bit 0 of the descriptor's SLOT4 field. Records are at their track index.
+
+Linker to energy sum and vertex
+-------------------------------
+
+From ``link_start`` on, one result per cycle leaves in track order for TRACKS cycles. ``link_result_valid`` is high for a track that is present and passes the quality cut. ``link_descriptor`` is valid in the ``link_start`` cycle. The linked cluster index follows the list numbering of the interface datasheet, with EM cluster j at 20 + j. ``link_result_em`` is high when the linked cluster is electromagnetic, and ``link_result_muon`` when a muon is linked to the track.
+
+Energy sum
+----------
+
+fu_esum reads the hadronic and EM cluster stores of fu_in, three banks each selected by the descriptor's SLOT3 field. It reads the gain table of fu_csr through ``esum_gain_read_*``. The neutral list has two banks selected by SLOT4 bit 0. At ``esum_done`` the descriptor, the list length, a keep mask over list positions and, for forward mode, a reference mask are valid until the next ``esum_done``.
+
+Vertex association
+------------------
+
+From ``pv_start`` on, fu_pv presents one charged key per cycle for TRACKS cycles. ``pv_key_valid`` is high for a primary, owned track. The reference list holds the primary tracks, overlap included, packed from position 0, in three banks selected by SLOT3. ``pv_reference_count`` is valid from ``pv_done`` until the next ``pv_done``. The charged payload store holds one payload per track index in four banks selected by SLOT4.
+
+PUPPI
+-----
+
+fu_puppi reads the neutral list through two read ports of two copies of it, ``puppi_neutral_read_*`` for loading pair units and ``puppi_forward_read_*`` for forward references, and the reference list, and the logistic table of fu_csr through ``puppi_logistic_read_*``. It presents one neutral key per cycle in two blocks of 16, ``puppi_key_strobe`` marking each of the 32 slots. ``puppi_key_valid`` is high for a neutral that is emitted. The neutral payload store has two banks selected by SLOT4 bit 0 and is addressed by neutral number n.
+
+Sorter and output
+-----------------
+
+From ``sort_start`` on, fu_sort presents the sorted candidate indices one per cycle, ``sort_index_valid`` high for the first ``sort_count`` of them. fu_out reads the payloads by index, writes header and candidate words into a four-slot output buffer, and emits each event so that its last word leaves at T0 + 292. It raises ``out_retire`` with the event's bank once for every event, when its last word is accepted or when it is dropped.
+
+Storage
+=======
+
+The stores with their owners and banks are listed below. A RAM sits behind ``fu_ram_1r1w`` or ``fu_ram_1p``, which map arrays over 4,096 bits to ASAP7 macros in synthesis.
+
+============================ ========= ====== =====================================
+Store                        Owner     Banks  Selected by
+============================ ========= ====== =====================================
+Track store                  fu_in     2      SLOT4 bit 0
+Hadronic and EM cluster      fu_in     3 each SLOT3
+Lane registers               fu_in     1      Next event, copied by fu_link at T0
+Pass-one best per track      fu_link   1
+Cluster sums                 fu_esum   2      SLOT4 bit 0
+Neutral list                 fu_esum   2      SLOT4 bit 0
+Reference list               fu_pv     3      SLOT3
+Charged payloads             fu_pv     4      SLOT4
+Neutral payloads             fu_puppi  2      SLOT4 bit 0
+Ordered charged keys         fu_sort   4      SLOT4
+Neutral block keys           fu_sort   2      SLOT4 bit 0
+Output buffer                fu_out    4 slots
+Gain and logistic tables     fu_csr    2      Descriptor bank
+============================ ========= ====== =====================================
