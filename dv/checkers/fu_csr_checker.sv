@@ -1,0 +1,111 @@
+// =============================================================================
+// fu_csr_checker.sv
+// Bound assertions for the register block
+// =============================================================================
+module fu_csr_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       apb_psel,
+    input logic       apb_penable,
+    input logic       apb_pready,
+    input logic       apb_pslverr,
+    input logic       in_bank_latch,
+    input logic       out_retire,
+    input logic       out_retire_bank,
+    input logic       csr_enable,
+    input logic       csr_active_bank,
+    input logic [3:0] busy_count0,
+    input logic [3:0] busy_count1,
+    input logic       esum_gain_read_enable,
+    input logic       esum_gain_read_bank,
+    input logic       puppi_logistic_read_enable,
+    input logic       puppi_logistic_read_bank,
+    input logic       issue_table_read,
+    input logic       target_bank
+);
+
+  // ---------------------------------------------------------------------------
+  // APB handshake
+  // ---------------------------------------------------------------------------
+  property ready_in_access;
+    @(posedge clk) disable iff (!rst_n) apb_pready |-> (apb_psel && apb_penable);
+  endproperty
+  assert property (ready_in_access);
+
+  property error_with_ready;
+    @(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready;
+  endproperty
+  assert property (error_with_ready);
+
+  property table_read_completes;
+    @(posedge clk) disable iff (!rst_n) issue_table_read |=> apb_pready;
+  endproperty
+  assert property (table_read_completes);
+
+  // ---------------------------------------------------------------------------
+  // Bank accounting
+  // ---------------------------------------------------------------------------
+  // Enable may be cleared in the close cycle, one cycle before the latch.
+  property no_latch_while_disabled;
+    @(posedge clk) disable iff (!rst_n) in_bank_latch |-> (csr_enable || $past(
+        csr_enable
+    ));
+  endproperty
+  assert property (no_latch_while_disabled);
+
+  property retire_has_event;
+    @(posedge clk) disable iff (!rst_n)
+      out_retire |-> ((out_retire_bank ? busy_count1 : busy_count0) != 4'd0)
+                     || (in_bank_latch && (csr_active_bank == out_retire_bank));
+  endproperty
+  assert property (retire_has_event);
+
+  property busy_no_overflow;
+    @(posedge clk) disable iff (!rst_n) (busy_count0 != 4'hF) && (busy_count1 != 4'hF);
+  endproperty
+  assert property (busy_no_overflow);
+
+  // The datapath reads a table only for an event tagged with that bank, and APB
+  // reads only a bank that is not busy, so the read ports never meet.
+  property gain_read_busy_bank;
+    @(posedge clk) disable iff (!rst_n)
+      esum_gain_read_enable |-> ((esum_gain_read_bank ? busy_count1 : busy_count0) != 4'd0);
+  endproperty
+  assert property (gain_read_busy_bank);
+
+  property logistic_read_busy_bank;
+    @(posedge clk) disable iff (!rst_n)
+      puppi_logistic_read_enable |-> ((puppi_logistic_read_bank ? busy_count1 : busy_count0) != 4'd0);
+  endproperty
+  assert property (logistic_read_busy_bank);
+
+  property table_ports_disjoint;
+    @(posedge clk) disable iff (!rst_n)
+      issue_table_read |-> !((esum_gain_read_enable && esum_gain_read_bank == target_bank)
+                          || (puppi_logistic_read_enable && puppi_logistic_read_bank == target_bank));
+  endproperty
+  assert property (table_ports_disjoint);
+
+endmodule
+
+bind fu_csr fu_csr_checker u_checker (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .apb_psel                  (apb_psel),
+    .apb_penable               (apb_penable),
+    .apb_pready                (apb_pready),
+    .apb_pslverr               (apb_pslverr),
+    .in_bank_latch             (in_bank_latch),
+    .out_retire                (out_retire),
+    .out_retire_bank           (out_retire_bank),
+    .csr_enable                (csr_enable),
+    .csr_active_bank           (csr_active_bank),
+    .busy_count0               (busy_count0),
+    .busy_count1               (busy_count1),
+    .esum_gain_read_enable     (esum_gain_read_enable),
+    .esum_gain_read_bank       (esum_gain_read_bank),
+    .puppi_logistic_read_enable(puppi_logistic_read_enable),
+    .puppi_logistic_read_bank  (puppi_logistic_read_bank),
+    .issue_table_read          (issue_table_read),
+    .target_bank               (target_bank)
+);
