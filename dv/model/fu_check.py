@@ -1,0 +1,378 @@
+#!/usr/bin/env python3
+# =============================================================================
+# fu_check.py
+# Compares a simulation log with the reference model
+# =============================================================================
+
+import argparse
+import os
+import re
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from fu_model import LINKS, FuModel, Sizes  # noqa: E402
+
+HEX16 = re.compile(r"^[0-9a-fA-F]{16}$")
+HEX8  = re.compile(r"^[0-9a-fA-F]{8}$")
+HEX4  = re.compile(r"^[0-9a-fA-F]{4}$")
+HEX1  = re.compile(r"^[0-9a-fA-F]$")
+BIT   = ("0", "1")
+
+SIZE_KEYS = {"TRACKS": "tracks", "HADRONIC": "hadronic", "EM": "em", "MUONS": "muons",
+             "CANDIDATES": "candidates"}
+
+GLOBAL_REPORT_LIMIT = 50
+
+
+# -----------------------------------------------------------------------------
+# Log parsing
+# -----------------------------------------------------------------------------
+
+class Cycle:
+    def __init__(self):
+        self.reset = None
+        self.words = {}
+        self.apb = None
+        self.ready = None
+        self.out = None
+        self.present = None
+        self.irq = None
+
+
+def parse_fields(kind, fields):
+    if kind == "RESET" or kind == "READY" or kind == "IRQ":
+        if len(fields) != 1 or fields[0] not in BIT:
+            return None
+        return int(fields[0])
+    if kind == "IN":
+        if len(fields) != 3 or fields[0] not in LINKS or not HEX16.match(fields[1]) or fields[2] not in BIT:
+            return None
+        return fields[0], int(fields[1], 16), int(fields[2])
+    if kind == "APB":
+        if (len(fields) != 5 or fields[0] not in ("W", "R") or not HEX4.match(fields[1])
+                or not HEX8.match(fields[2]) or not HEX1.match(fields[3]) or fields[4] not in BIT):
+            return None
+        return fields[0] == "W", int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4])
+    if kind == "OUT":
+        if len(fields) != 2 or not HEX16.match(fields[0]) or fields[1] not in BIT:
+            return None
+        return int(fields[0], 16), int(fields[1])
+    if kind == "PRESENT":
+        if len(fields) != 1 or not HEX16.match(fields[0]):
+            return None
+        return int(fields[0], 16)
+    if kind == "END":
+        return True if not fields else None
+    if kind == "CONFIG":
+        settings = {}
+        for token in fields:
+            if "=" not in token:
+                return None
+            key, value = token.split("=", 1)
+            settings[key] = value
+        return settings
+    return None
+
+
+def parse_log(path):
+    """Per-cycle contents of a log, its CONFIG settings, END cycle and parse errors."""
+    cycles = {}
+    config = {}
+    errors = []
+    end = None
+    first_kind = None
+    previous = -1
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.rstrip("\n")
+            tokens = text.split()
+            if end is not None:
+                errors.append("line %d: text after END: %r" % (number, text))
+                continue
+            if len(tokens) < 2 or not tokens[0].isdigit():
+                errors.append("line %d: unparsed: %r" % (number, text))
+                continue
+            cycle = int(tokens[0])
+            kind = tokens[1]
+            value = parse_fields(kind, tokens[2:])
+            if value is None:
+                errors.append("line %d: unparsed: %r" % (number, text))
+                continue
+            if cycle < previous:
+                errors.append("line %d: cycle %d out of order" % (number, cycle))
+                continue
+            previous = cycle
+            if kind == "CONFIG":
+                config.update(value)
+                continue
+            if first_kind is None:
+                first_kind = kind
+                if kind != "RESET":
+                    errors.append("line %d: first line is %s, not RESET" % (number, kind))
+            if kind == "END":
+                end = cycle
+                continue
+            entry = cycles.setdefault(cycle, Cycle())
+            if kind == "IN":
+                link, tdata, tlast = value
+                if link in entry.words:
+                    errors.append("line %d: second %s word in cycle %d" % (number, link, cycle))
+                entry.words[link] = (tdata, tlast)
+                continue
+            attribute = kind.lower()
+            if getattr(entry, attribute) is not None:
+                errors.append("line %d: second %s line in cycle %d" % (number, kind, cycle))
+            setattr(entry, attribute, value)
+    if end is None:
+        errors.append("no END line")
+    return cycles, config, end, errors
+
+
+# -----------------------------------------------------------------------------
+# Replay
+# -----------------------------------------------------------------------------
+
+class Checker:
+    def __init__(self, cycles, config, end):
+        sizes = Sizes()
+        for key, name in SIZE_KEYS.items():
+            if key in config:
+                setattr(sizes, name, int(config[key]))
+        self.model = FuModel(sizes)
+        self.cycles = cycles
+        self.end = end
+        self.failures = {}
+        self.global_failures = []
+        self.unexpected_open = False
+        self.observed = []
+
+    def fail(self, record, message):
+        if record is None:
+            self.global_failures.append(message)
+        else:
+            self.failures.setdefault(id(record), []).append(message)
+
+    def out_mismatch(self, cycle, observed, expected):
+        model = self.model
+        if expected is not None:
+            data, last, record = expected
+            if observed is None:
+                self.fail(record, "cycle %d: no handshake, expected %016x tlast %d" % (cycle, data, last))
+            elif observed != (data, last):
+                self.fail(record, "cycle %d: seen %016x tlast %d, expected %016x tlast %d"
+                          % (cycle, observed[0], observed[1], data, last))
+            return
+        if observed is None:
+            return
+        data, last = observed
+        if model.current is not None:
+            self.fail(model.current, "cycle %d: handshake %016x tlast %d while the model holds the word"
+                      % (cycle, data, last))
+            return
+        if not self.unexpected_open:
+            kind = "header id %04x" % (data & 0xFFFF) if data >> 63 else "candidate word"
+            self.fail(None, "out cycle %d: unexpected %s %016x" % (cycle, kind, data))
+        self.unexpected_open = not last
+
+    def collect(self, cycle, observed):
+        if observed is None:
+            return
+        data, last = observed
+        if data >> 63:
+            self.observed.append([data & 0xFFFF, cycle, None])
+        if last and self.observed and self.observed[-1][2] is None:
+            self.observed[-1][2] = cycle
+
+    def seen_latency(self, record):
+        for event_id, _, last in self.observed:
+            if event_id == record.event_id and last is not None and last > record.close:
+                return "seen latency %d" % (last - record.close)
+        return "no event with this ID seen"
+
+    def run(self):
+        model = self.model
+        cycles = self.cycles
+        order = sorted(cycles)
+        if order and cycles[order[0]].reset != 0:
+            self.fail(None, "log: rst_n is not asserted at the first edge")
+        observed_irq = 0
+        irq_mismatch = False
+        index = 0
+        cycle = None
+        while True:
+            candidates = []
+            if index < len(order):
+                candidates.append(order[index])
+            if cycle is not None:
+                wake = model.next_wake(cycle)
+                if wake is not None:
+                    candidates.append(wake)
+            if not candidates:
+                break
+            cycle = min(candidates)
+            if self.end is not None and cycle > self.end:
+                break
+            entry = cycles.get(cycle)
+            if entry is not None:
+                index += 1
+            else:
+                entry = Cycle()
+
+            if entry.reset is not None:
+                model.set_rst_n(cycle, entry.reset)
+            if entry.ready is not None:
+                model.tready = entry.ready
+            if entry.irq is not None:
+                observed_irq = entry.irq
+
+            possible = model.irq_possible(cycle)
+            if observed_irq not in possible:
+                if not irq_mismatch:
+                    self.fail(None, "irq cycle %d: seen %d, expected %d" % (cycle, observed_irq, min(possible)))
+                irq_mismatch = True
+            else:
+                irq_mismatch = False
+                model.irq_observe(cycle, observed_irq)
+
+            apb = None
+            if entry.apb is not None:
+                write, address, data, strobes, _ = entry.apb
+                apb = (write, address, data, strobes)
+            handshake, _, present, expect = model.edge(cycle, entry.words, apb)
+
+            self.out_mismatch(cycle, entry.out, handshake)
+            self.collect(cycle, entry.out)
+
+            if present != entry.present:
+                record = model.current
+                if present is None:
+                    self.fail(record, "cycle %d: PRESENT %016x not expected" % (cycle, entry.present))
+                elif entry.present is None:
+                    self.fail(record, "cycle %d: no PRESENT, expected %016x" % (cycle, present))
+                else:
+                    self.fail(record, "cycle %d: PRESENT %016x, expected %016x" % (cycle, entry.present, present))
+
+            if entry.apb is not None:
+                self.check_apb(cycle, entry.apb, expect)
+
+    def check_apb(self, cycle, seen, expect):
+        write, address, data, strobes, error = seen
+        name = "%s %04x" % ("W" if write else "R", address)
+        if expect is None:
+            self.fail(None, "apb cycle %d: %s completed while in reset" % (cycle, name))
+            return
+        if error != expect.error:
+            self.fail(None, "apb cycle %d: %s pslverr %d, expected %d" % (cycle, name, error, expect.error))
+            return
+        if write:
+            return
+        if (data ^ expect.data) & ~expect.dont_care & 0xFFFFFFFF:
+            self.fail(None, "apb cycle %d: %s read %08x, expected %08x (don't care %08x)"
+                      % (cycle, name, data, expect.data, expect.dont_care))
+            return
+        if expect.observe is not None:
+            expect.observe(data)
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+
+def event_lines(checker):
+    lines = []
+    passed = 0
+    failed = 0
+    emitted = 0
+    for record in checker.model.events:
+        problems = list(checker.failures.get(id(record), []))
+        if record.fate == "emitted":
+            emitted += 1
+            latency = "latency %d" % (record.end - record.close)
+            result = "emitted"
+        elif record.fate == "dropped":
+            latency = "latency -"
+            result = "dropped at output in cycle %d" % record.end
+        elif record.fate == "discarded":
+            latency = "latency -"
+            result = "discarded at close"
+        elif record.fate == "reset":
+            latency = "latency -"
+            result = "lost in reset at cycle %d" % record.end
+        elif record.fate == "unpredictable":
+            latency = "latency -"
+            result = "cannot be modelled"
+            problems.append(record.error)
+        else:
+            latency = "latency -"
+            result = "still in flight at END"
+            problems.append("event did not complete before END")
+        if problems:
+            failed += 1
+            if record.fate in ("emitted", "pending", "dropped"):
+                latency = "%s, %s" % (latency.replace("latency", "expected latency"), checker.seen_latency(record))
+            lines.append("event %04x C=%d %s FAIL %s: %s" % (record.event_id, record.close, latency, result,
+                                                          problems[0]))
+            for problem in problems[1:4]:
+                lines.append("    %s" % problem)
+            if len(problems) > 4:
+                lines.append("    ... %d more" % (len(problems) - 4))
+        else:
+            passed += 1
+            lines.append("event %04x C=%d %s pass %s" % (record.event_id, record.close, latency, result))
+    return lines, passed, failed, emitted
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Check a Fusilier-PF simulation log against the model")
+    parser.add_argument("log")
+    parser.add_argument("--expect-events", type=int, default=None,
+                        help="number of event closes the test expects (0 allows a log without events)")
+    parser.add_argument("--report", default=None)
+    args = parser.parse_args(argv)
+
+    lines = []
+    try:
+        cycles, config, end, errors = parse_log(args.log)
+    except OSError as error:
+        print("check: cannot read %s: %s" % (args.log, error))
+        print("check: 0 passed, 1 failed")
+        return 1
+
+    if end is None and cycles:
+        end = max(cycles)
+    checker = Checker(cycles, config, end)
+    try:
+        checker.run()
+    except Exception as error:  # a model crash is a failure, never a pass
+        errors.append("model crashed: %r" % (error,))
+
+    if config:
+        lines.append("config %s" % " ".join("%s=%s" % item for item in sorted(config.items())))
+    event_report, passed, failed, emitted = event_lines(checker)
+    lines.extend(event_report)
+
+    others = errors + checker.global_failures
+    if args.expect_events is not None:
+        if len(checker.model.events) != args.expect_events:
+            others.append("expected %d events, the model saw %d closes"
+                          % (args.expect_events, len(checker.model.events)))
+    elif emitted == 0:
+        others.append("no event was emitted and compared")
+    for message in others[:GLOBAL_REPORT_LIMIT]:
+        lines.append("FAIL %s" % message)
+    if len(others) > GLOBAL_REPORT_LIMIT:
+        lines.append("FAIL ... %d more" % (len(others) - GLOBAL_REPORT_LIMIT))
+    failed += len(others)
+    lines.append("check: %d passed, %d failed" % (passed, failed))
+
+    text = "\n".join(lines) + "\n"
+    sys.stdout.write(text)
+    if args.report:
+        with open(args.report, "w") as handle:
+            handle.write(text)
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
