@@ -1,0 +1,298 @@
+// =============================================================================
+// tb_top.sv
+// Top-level testbench of fu_top
+// =============================================================================
+module tb_top;
+  import fu_tb_pkg::*;
+
+  localparam int TRACKS = 30;
+  localparam int HADRONIC = 20;
+  localparam int EM = 15;
+  localparam int MUONS = 4;
+  localparam int PAIR_UNITS = 16;
+  localparam int CANDIDATES = 32;
+
+  localparam int unsigned WATCHDOG_MARGIN = 20000;
+  localparam int unsigned SETTLE_CYCLES = 4;
+
+  logic          clk = 1'b0;
+  int unsigned   watchdog_limit = 32'hFFFF_FFFF;
+  int unsigned   initial_reset_cycles = 0;
+  bit            initial_reset_done = 1'b0;
+  reset_action_t reset_queue                    [$];
+
+  fu_tb_if bus (.clk(clk));
+
+  // ---------------------------------------------------------------------------
+  // Clock and cycle count
+  // ---------------------------------------------------------------------------
+  // The first rising edge is cycle 0, at time 2. The reset falls at time 1,
+  // so its edge reaches the synchronizer before any clock edge, and every flop
+  // is reset from cycle 1 on, whatever random value the simulator gave it.
+  initial begin
+    bus.cycle = 0;
+    #2;
+    clk = 1'b1;
+    #1;
+    clk = 1'b0;
+    forever begin
+      #1;
+      bus.cycle = bus.cycle + 1;
+      clk = 1'b1;
+      #1;
+      clk = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  fu_top #(
+      .TRACKS    (TRACKS),
+      .HADRONIC  (HADRONIC),
+      .EM        (EM),
+      .MUONS     (MUONS),
+      .PAIR_UNITS(PAIR_UNITS),
+      .CANDIDATES(CANDIDATES)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (bus.rst_n),
+      .track_tdata    (bus.link_tdata[LINK_TRACK]),
+      .track_tvalid   (bus.link_tvalid[LINK_TRACK]),
+      .track_tlast    (bus.link_tlast[LINK_TRACK]),
+      .hadronic_tdata (bus.link_tdata[LINK_HADRONIC]),
+      .hadronic_tvalid(bus.link_tvalid[LINK_HADRONIC]),
+      .hadronic_tlast (bus.link_tlast[LINK_HADRONIC]),
+      .em_tdata       (bus.link_tdata[LINK_EM]),
+      .em_tvalid      (bus.link_tvalid[LINK_EM]),
+      .em_tlast       (bus.link_tlast[LINK_EM]),
+      .muon_tdata     (bus.link_tdata[LINK_MUON]),
+      .muon_tvalid    (bus.link_tvalid[LINK_MUON]),
+      .muon_tlast     (bus.link_tlast[LINK_MUON]),
+      .vertex_tdata   (bus.link_tdata[LINK_VERTEX]),
+      .vertex_tvalid  (bus.link_tvalid[LINK_VERTEX]),
+      .vertex_tlast   (bus.link_tlast[LINK_VERTEX]),
+      .out_tdata      (bus.out_tdata),
+      .out_tvalid     (bus.out_tvalid),
+      .out_tready     (bus.out_tready),
+      .out_tlast      (bus.out_tlast),
+      .apb_paddr      (bus.apb_paddr),
+      .apb_psel       (bus.apb_psel),
+      .apb_penable    (bus.apb_penable),
+      .apb_pwrite     (bus.apb_pwrite),
+      .apb_pwdata     (bus.apb_pwdata),
+      .apb_pstrb      (bus.apb_pstrb),
+      .apb_pprot      (bus.apb_pprot),
+      .apb_prdata     (bus.apb_prdata),
+      .apb_pready     (bus.apb_pready),
+      .apb_pslverr    (bus.apb_pslverr),
+      .irq            (bus.irq)
+  );
+
+  fu_tb_logger logger (.bus(bus));
+
+  // ---------------------------------------------------------------------------
+  // Reset control and watchdog
+  // ---------------------------------------------------------------------------
+  initial begin : reset_control
+    int unsigned release_cycle;
+    bus.rst_n = 1'b1;
+    #1;
+    bus.rst_n = 1'b0;
+    wait (initial_reset_cycles != 0);
+    repeat (initial_reset_cycles) @(posedge clk);
+    bus.rst_n <= 1'b1;
+    @(posedge clk);
+    initial_reset_done = 1'b1;
+    release_cycle      = 0;
+    forever begin
+      if (reset_queue.size() != 0 && reset_queue[0].cycle <= bus.cycle + 1) begin
+        bus.rst_n <= 1'b0;
+        release_cycle = bus.cycle + 1 + reset_queue[0].length;
+        void'(reset_queue.pop_front());
+      end else if (release_cycle != 0 && release_cycle == bus.cycle + 1) begin
+        bus.rst_n <= 1'b1;
+        release_cycle = 0;
+      end
+      @(posedge clk);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bus.cycle >= watchdog_limit) begin
+      $fatal(1, "watchdog: test still running at cycle %0d", bus.cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Traffic planning
+  // ---------------------------------------------------------------------------
+  // Every frame of an event goes between the previous planned close and its
+  // own planned close, and at least one link puts its last word on the close.
+  function automatic int unsigned plan_traffic(fu_tb_scenario scenario, fu_tb_link_driver drivers[LINK_COUNT],
+                                               fu_tb_apb_host host, int unsigned traffic_start);
+    int unsigned       previous_close;
+    int unsigned       close;
+    int unsigned       first;
+    int unsigned       count;
+    int unsigned       positions      [         $];
+    int                candidates     [         $];
+    logic        [2:0] pick;
+    bit                closing        [LINK_COUNT];
+    bit                burst;
+    bit                forced;
+    apb_action_t       action;
+
+    previous_close = traffic_start;
+    foreach (scenario.events[event_index]) begin
+      fu_tb_event current = scenario.events[event_index];
+      close  = previous_close + current.gap;
+      first  = previous_close + 1 + current.quiet;
+
+      forced = 1'b0;
+      candidates.delete();
+      for (int link = 0; link < LINK_COUNT; link++) begin
+        closing[link] = current.closing[link];
+        forced |= current.closing[link];
+        if (current.word_count(link) != 0) candidates.push_back(link);
+      end
+      if (!forced && candidates.size() != 0) begin
+        pick = 3'(candidates[$urandom_range(candidates.size()-1)]);
+        closing[pick] = 1'b1;
+        foreach (candidates[index]) begin
+          if ($urandom_range(7) == 0) closing[candidates[index]] = 1'b1;
+        end
+      end
+
+      for (int link = 0; link < LINK_COUNT; link++) begin
+        if (current.calo_aligned && link == LINK_EM) continue;
+        count = current.word_count(link);
+        burst = current.burst[link] || $urandom_range(3) == 0;
+        if (current.calo_aligned && link == LINK_HADRONIC) begin
+          if (current.word_count(LINK_EM) > count) count = current.word_count(LINK_EM);
+          drivers[link].plan_positions(count, first, close, closing[LINK_HADRONIC] || closing[LINK_EM],
+                                       burst || current.burst[LINK_EM], positions);
+          drivers[LINK_EM].add_frame(current.words[LINK_EM], current.lasts[LINK_EM], positions, current.word_count(
+                                     LINK_EM));
+        end else begin
+          drivers[link].plan_positions(count, first, close, closing[link], burst, positions);
+        end
+        drivers[link].add_frame(current.words[link], current.lasts[link], positions, current.word_count(link));
+      end
+
+      foreach (current.apb_actions[index]) begin
+        action = current.apb_actions[index];
+        action.cycle = int'(close) + current.apb_offsets[index] > int'(traffic_start) ?
+            int'(close) + current.apb_offsets[index] : traffic_start + 1;
+        host.push(action);
+      end
+      foreach (current.reset_offsets[index]) begin
+        reset_queue.push_back('{cycle: int'(close) + current.reset_offsets[index],
+                              length: current.reset_lengths[index]});
+      end
+      previous_close = close;
+    end
+    return previous_close;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin : sequence_run
+    fu_tb_scenario           scenario;
+    fu_tb_link_driver        drivers       [LINK_COUNT];
+    fu_tb_sink               sink;
+    fu_tb_apb_host           host;
+    process                  self_process;
+    string                   scenario_path;
+    string                   log_path;
+    int unsigned             traffic_start;
+    int unsigned             last_close;
+    logic             [15:0] final_reads   [         5];
+
+    bus.out_tready  = 1'b1;
+    bus.apb_psel    = 1'b0;
+    bus.apb_penable = 1'b0;
+    for (int link = 0; link < LINK_COUNT; link++) begin
+      bus.link_tvalid[link] = 1'b0;
+      bus.link_tlast[link]  = 1'b0;
+      bus.link_tdata[link]  = 64'h0;
+    end
+
+    if (!$value$plusargs("scenario=%s", scenario_path)) $fatal(1, "no +scenario=<file> given");
+    if (!$value$plusargs("log=%s", log_path)) log_path = "sim.log";
+    scenario = new();
+    scenario.load(scenario_path);
+
+    self_process = process::self();
+    self_process.srandom(scenario.seed);
+    for (int link = 0; link < LINK_COUNT; link++) begin
+      drivers[link] = new(link, scenario.seed * 7 + 101 + 13 * link, bus);
+    end
+    sink = new(scenario.seed * 7 + 211, bus, scenario.sink_profile);
+    host = new(scenario.seed * 7 + 307, bus);
+    foreach (scenario.events[index]) begin
+      if (scenario.events[index].has_stall) begin
+        sink.set_event_profile(scenario.events[index].event_id, scenario.events[index].stall);
+      end
+    end
+
+    logger.open(log_path, $sformatf(
+                "TRACKS=%0d HADRONIC=%0d EM=%0d MUONS=%0d CANDIDATES=%0d test=%s seed=%0d events=%0d",
+                TRACKS,
+                HADRONIC,
+                EM,
+                MUONS,
+                CANDIDATES,
+                scenario.test_name,
+                scenario.seed,
+                scenario.events.size()
+                ));
+    for (int link = 0; link < LINK_COUNT; link++) begin
+      automatic logic [2:0] driven = 3'(link);
+      fork
+        drivers[driven].run();
+      join_none
+    end
+    fork
+      sink.run();
+      host.run();
+    join_none
+
+    // Reset and configuration
+    initial_reset_cycles = scenario.reset_cycles == 0 ? 1 : scenario.reset_cycles;
+    wait (initial_reset_done);
+    repeat (SETTLE_CYCLES) @(posedge clk);
+    foreach (scenario.configuration[index]) host.push(scenario.configuration[index]);
+    host.wait_idle();
+    repeat (SETTLE_CYCLES) @(posedge clk);
+
+    // Traffic and drain
+    traffic_start  = bus.cycle;
+    last_close     = plan_traffic(scenario, drivers, host, traffic_start);
+    watchdog_limit = last_close + scenario.drain_cycles + WATCHDOG_MARGIN;
+    while (bus.cycle < last_close + scenario.drain_cycles) @(posedge clk);
+    host.wait_idle();
+
+    // Final status
+    final_reads = '{ADDRESS_STICKY, ADDRESS_EVENT_COUNT, ADDRESS_DROP_COUNT, ADDRESS_DISCARD_COUNT, ADDRESS_STATUS};
+    foreach (final_reads[index]) begin
+      host.push('{cycle: 0, write: 1'b0, address: final_reads[index], data: 32'h0, strobe: 4'h0, check: 1'b0,
+                  expected: 32'h0});
+    end
+    host.wait_idle();
+    repeat (SETTLE_CYCLES) @(posedge clk);
+    logger.finish();
+
+    $display(
+        "test %s seed %0d: %0d events (%0d closes expected), traffic from cycle %0d, last planned close %0d, end %0d",
+        scenario.test_name, scenario.seed, scenario.events.size(), scenario.expected_closes, traffic_start, last_close,
+        bus.cycle);
+    for (int index = host.completed.size() - $size(final_reads); index < host.completed.size(); index++) begin
+      $display("  read %04h = %08h", host.completed[index].address, host.completed[index].data);
+    end
+    if (host.check_failures != 0) $fatal(1, "%0d APB reads differ from the scenario", host.check_failures);
+    $finish;
+  end
+
+endmodule
