@@ -1,0 +1,127 @@
+// =============================================================================
+// fu_esum_tracker.v
+// Lowest-ranked neutral tracker and list masks
+// =============================================================================
+`include "fu_defaults.vh"
+
+module fu_esum_tracker #(
+    parameter NEUTRALS = `FU_HADRONIC + `FU_EM
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire        tracker_clear,
+    input wire        tracker_insert,
+    input wire        tracker_overlap,
+    input wire [15:0] tracker_pt,
+    input wire [ 5:0] tracker_position,
+
+    input  wire [         5:0] tracker_count,
+    output wire [NEUTRALS-1:0] tracker_keep,
+    output wire [NEUTRALS-1:0] tracker_reference
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "fu_fields.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam DEPTH = 5;
+  localparam KEEP_LIMIT = 32;
+  localparam REFERENCE_LIMIT = 30;
+  localparam DROP_WIDTH = 3;
+
+  // ---------------------------------------------------------------------------
+  // Entries, lowest rank first
+  // ---------------------------------------------------------------------------
+  reg     [              DEPTH-1:0] entry_valid;
+  reg     [              DEPTH-1:0] entry_overlap;
+  reg     [           PT_WIDTH-1:0] entry_pt      [0:DEPTH-1];
+  reg     [CLUSTER_INDEX_WIDTH-1:0] entry_position[0:DEPTH-1];
+
+  // A new neutral always has the highest position so far, so it ranks below
+  // an entry of the same ownership and equal pT.
+  reg     [              DEPTH-1:0] below;
+  integer                           slot;
+
+  always @(*) begin
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      below[slot] = ~entry_valid[slot]
+                  | (tracker_overlap & ~entry_overlap[slot])
+                  | ((tracker_overlap == entry_overlap[slot]) & (tracker_pt <= entry_pt[slot]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shift insert
+  // ---------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid <= {DEPTH{1'b0}};
+    end else if (tracker_clear) begin
+      entry_valid <= {DEPTH{1'b0}};
+    end else if (tracker_insert) begin
+      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+        if (below[slot] && ((slot == 0) || !below[slot-1])) begin
+          entry_valid[slot] <= 1'b1;
+        end else if (below[slot]) begin
+          entry_valid[slot] <= entry_valid[slot-1];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tracker_insert) begin
+      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+        if (below[slot] && ((slot == 0) || !below[slot-1])) begin
+          entry_overlap[slot]  <= tracker_overlap;
+          entry_pt[slot]       <= tracker_pt;
+          entry_position[slot] <= tracker_position;
+        end else if (below[slot]) begin
+          entry_overlap[slot]  <= entry_overlap[slot-1];
+          entry_pt[slot]       <= entry_pt[slot-1];
+          entry_position[slot] <= entry_position[slot-1];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Masks
+  // ---------------------------------------------------------------------------
+  wire [CLUSTER_INDEX_WIDTH:0] keep_excess = {1'b0, tracker_count} - KEEP_LIMIT;
+  wire [CLUSTER_INDEX_WIDTH:0] reference_excess = {1'b0, tracker_count} - REFERENCE_LIMIT;
+  wire [DROP_WIDTH-1:0] keep_drops = keep_excess[CLUSTER_INDEX_WIDTH] ? {DROP_WIDTH{1'b0}}
+                                                                      : keep_excess[DROP_WIDTH-1:0];
+  wire [DROP_WIDTH-1:0] reference_drops = reference_excess[CLUSTER_INDEX_WIDTH]
+                                        ? {DROP_WIDTH{1'b0}}
+                                        : reference_excess[DROP_WIDTH-1:0];
+
+  reg [NEUTRALS-1:0] listed;
+  reg [NEUTRALS-1:0] keep_removed;
+  reg [NEUTRALS-1:0] reference_removed;
+  integer position;
+
+  always @(*) begin
+    listed            = {NEUTRALS{1'b0}};
+    keep_removed      = {NEUTRALS{1'b0}};
+    reference_removed = {NEUTRALS{1'b0}};
+    for (position = 0; position < NEUTRALS; position = position + 1) begin
+      listed[position] = (position < tracker_count);
+      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+        if (entry_valid[slot] && (entry_position[slot] == position[CLUSTER_INDEX_WIDTH-1:0])) begin
+          if (slot < keep_drops) begin
+            keep_removed[position] = 1'b1;
+          end
+          if (slot < reference_drops) begin
+            reference_removed[position] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign tracker_keep      = listed & ~keep_removed;
+  assign tracker_reference = listed & ~reference_removed;
+
+endmodule
