@@ -646,8 +646,6 @@ module fu_in #(
   wire vertex_keep_s2 = vertex_accept_s2 & ~vertex_have;
   wire vertex_capacity_error_s2 = vertex_accept_s2 & vertex_have;
   wire vertex_range_error_s2 = vertex_object_s2 & vertex_invalid_s2;
-  wire vertex_mode_error_s2 = vertex_start_s2
-                            & (vertex_data_s2[HEADER_MODE_LSB+:MODE_WIDTH] == MODE_RESERVED);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -895,7 +893,7 @@ module fu_in #(
                                | em_range_error_s3 | muon_range_error_s3
                                | vertex_range_error_s2;
   assign status_detect[FLAG_FRAMING] = framing_error_s2;
-  assign status_detect[FLAG_MODE] = vertex_mode_error_s2;
+  assign status_detect[FLAG_MODE] = close_accept_s2 & (vertex_mode == MODE_RESERVED);
   assign status_detect[FLAG_DISCARD] = close_discard_s2;
   assign status_detect[STATUS_WIDTH-1:FLAG_NO_VERTEX] = {STATUS_WIDTH - FLAG_NO_VERTEX{1'b0}};
 
