@@ -229,7 +229,7 @@ The neutral's sum is the sum of its terms, saturated at 16,777,215. A neutral wh
 
 * When sum = 0 the index is 0.
 * Otherwise e = msb(sum), m6 = the 6 bits below the highest set bit (zeros shifted in when e < 6), and L = 64 * e + LOG2[m6], where LOG2[m] = floor(64 * log2(1 + m / 64) + 0.5).
-* x = L - LOGISTIC_BASE. The index is 0 when x < 0, else min(x >> LOGISTIC_SHIFT, 255).
+* x = L - LOGISTIC_BASE. The index is 0 when x < 0, else min((x + h) >> LOGISTIC_SHIFT, 255), where h = 2^LOGISTIC_SHIFT / 2 rounded down, so the index rounds to nearest.
 
 The LOG2 table is given below, for m from 0 to 63 in order.
 
@@ -293,20 +293,20 @@ Whenever one event's words are held with ``out_tvalid`` high and ``out_tready`` 
 Event close
 ===========
 
-Each link keeps at most one complete frame that has not closed (pending). An event closes when all five links hold pending frames with the same event ID and the block is enabled. C is the cycle of the last word that completed the set. Any word from cycle C + 1 on belongs to the next frames, and a header in cycle C on another link starts that link's next frame without disturbing the close. The close is accepted, or discarded, with the clock edge that ends cycle C + 3. The bank tag, a pending swap, the busy state and DISCARD_COUNT change at that edge, and an APB access completing at or before it sees the state before the close.
+Each link keeps at most one complete frame that has not closed (pending). An event closes when all five links hold pending frames with the same event ID and the enable bit is set in cycles C and C + 2. C is the cycle of the last word that completed the set. Any word from cycle C + 1 on belongs to the next frames. A header in cycle C on another link replaces that link's pending frame at once, so the set is not complete and no close happens. The close is accepted, or discarded, with the clock edge that ends cycle C + 3. The bank tag, a pending swap, the busy state and DISCARD_COUNT change at that edge, and an APB access completing at or before it sees the state before the close.
 
-An event whose C is less than 63 cycles after the C of the previous accepted event is discarded whole. DISCARD_COUNT advances and the next accepted event flags DISCARD. The first close after reset, or after the enable bit is set, is never discarded this way.
+An event whose C is less than 63 cycles after the C of the previous accepted event is discarded whole. DISCARD_COUNT advances and the next accepted event flags DISCARD. The first close after reset is never discarded this way. The spacing counts across a period with the enable bit clear.
 
 A pending frame is discarded, and the next accepted event flags FRAMING, in two cases. A header arriving on a link replaces that link's pending frame. When pending frames hold different IDs, every pending frame with an ID older than another pending ID is discarded, where ID a is older than ID b when (b - a) mod 65,536 lies in 1 to 32,767. A header word arriving inside an open frame (a lost ``tlast``) discards the partial frame, flags FRAMING in the same way, and starts the new frame. Object words outside any frame are discarded without a flag.
 
 Configuration banks
 ===================
 
-Every value that the datapath reads for an event sits in one of two configuration banks. The active bank is the bank of the event now arriving. At each accepted close the event is tagged with the active bank, and a pending swap then makes the other bank active for the next event. A bank is busy while any event tagged with it has not yet left the output or been dropped.
+Every value that the datapath reads for an event sits in one of two configuration banks. The active bank is the bank of the event now arriving. At each accepted close the event is tagged with the active bank, and a pending swap then makes the other bank active for the next event. A bank is busy while any event tagged with it has not yet left the output or been dropped. An event retires with the clock edge after the one at which its last word is accepted or at which it is dropped. The busy state, EMPTY, EVENT_COUNT and DROP_COUNT change at that edge.
 
 A write to a bank register or table returns PSLVERR and changes nothing unless the bank is writable. A bank is writable when the block is disabled and no event is in flight, or when it is neither the active bank nor busy and no swap is pending. An APB read of a table returns PSLVERR when the bank is busy. Register reads of either bank are always allowed.
 
-While the enable bit is clear and no event is in flight, a swap request takes effect at once. Otherwise it stays pending until the next accepted close. Setting the enable bit discards every open and pending frame, including a frame whose header is sampled at the edge that completes the enable write, and each link then waits for its next header. While the enable bit is clear, frames are tracked and no event closes.
+While the enable bit is clear and no event is in flight, a swap request takes effect at once. Otherwise it stays pending until the next accepted close. Setting the enable bit, which is a write that changes ENABLE from 0 to 1, discards every open and pending frame, including a frame whose header is sampled at the edge that completes the enable write, and each link then waits for its next header. While the enable bit is clear, frames are tracked and no event closes. Framing errors found then still set the sticky bit and flag the first accepted event after enable.
 
 When two requests meet in one cycle the outcome is as follows.
 
@@ -403,7 +403,7 @@ Bit Name              Cause
 0   CAPACITY          More objects than a link's capacity, extra words discarded
 1   RANGE             Field out of range or object outside the region span, object discarded
 2   FRAMING           A frame was discarded (lost ``tlast``, replaced or older pending frame), flagged in the next accepted event
-3   MODE              Mode 3 in the vertex header, header-only event
+3   MODE              Mode 3 in the vertex header of an accepted event, header-only event
 4   DISCARD           An event closed less than 63 cycles after the previous one and was discarded, flagged in the next accepted event
 5   NO_VERTEX         No valid vertex, every remaining track kept as primary
 6   NEUTRAL_TRUNC     More than 32 neutrals, lowest-ranked discarded

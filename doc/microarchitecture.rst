@@ -105,6 +105,7 @@ Neutral list                 fu_esum   2      SLOT4 bit 0
 Reference list               fu_pv     3      SLOT3
 Charged payloads             fu_pv     4      SLOT4
 Neutral payloads             fu_puppi  2      SLOT4 bit 0
+Neutral records              fu_puppi  1      Rewritten 60 cycles after load
 Ordered charged keys         fu_sort   4      SLOT4
 Neutral block keys           fu_sort   2      SLOT4 bit 0
 Output buffer                fu_out    4 slots

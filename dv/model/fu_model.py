@@ -532,7 +532,8 @@ def logistic_index(total, base, shift):
     x = value - base
     if x < 0:
         return 0
-    return min(x >> shift, 255)
+    half = (1 << shift) >> 1
+    return min((x + half) >> shift, 255)
 
 
 @dataclass
@@ -675,6 +676,9 @@ def compute_event(event_id, mode, frames, config, sizes, bank=0, carried_flags=0
         flags |= frame_flags
     if mode == RESERVED:
         flags |= 1 << FLAG_MODE
+        vertex = objects["vertex"][0] if objects["vertex"] else Vertex()
+        if not any(vertex.valid):
+            flags |= 1 << FLAG_NO_VERTEX
         return EventResult(event_id, mode, bank, flags, [])
 
     used = MODE_LINKS[mode]
@@ -942,6 +946,10 @@ class FuModel:
         for record in getattr(self, "in_flight", []):
             record.fate = "reset"
             record.end = cycle
+        for _, record, _, _, _ in getattr(self, "latches", []):
+            if record.fate == "pending":
+                record.fate = "reset"
+                record.end = cycle
         self.enable = 0
         self.swap_pending = 0
         self.active_bank = 0
@@ -954,6 +962,7 @@ class FuModel:
         self.carried_flags = 0
         self.last_close = None
         self.in_flight = []
+        self.retiring = []
         self.latches = []
         self.queue = []
         self.current = None
@@ -1185,9 +1194,22 @@ class FuModel:
 
     # Output
     def retire(self, record, cycle, fate):
+        """An event retires with the edge after its last word or its drop."""
         record.fate = fate
         record.end = cycle
-        self.in_flight.remove(record)
+        self.retiring.append((cycle + 1, record, fate))
+        self.wake(cycle + 1)
+
+    def retire_edge(self, cycle):
+        due = [entry for entry in self.retiring if entry[0] == cycle]
+        self.retiring = [entry for entry in self.retiring if entry[0] != cycle]
+        for _, record, fate in due:
+            if record in self.in_flight:
+                self.in_flight.remove(record)
+            if fate == "emitted":
+                self.event_count = (self.event_count + 1) & 0xFFFFFFFF
+            else:
+                self.drop_count = (self.drop_count + 1) & 0xFFFFFFFF
 
     def output_edge(self, cycle):
         handshake = None
@@ -1212,19 +1234,17 @@ class FuModel:
                 record.pointer += 1
                 if last:
                     self.current = None
-                    self.event_count = (self.event_count + 1) & 0xFFFFFFFF
                     self.retire(record, cycle, "emitted")
             else:
                 record.stall += 1
                 if record.stall == record.slack + 1:
                     self.set_sticky(FLAG_OUTPUT_STALL, cycle, cycle + STICKY_WINDOW_OUTPUT)
-        for waiting in list(self.queue):
-            if cycle >= waiting.schedule + waiting.slack:
-                self.queue.remove(waiting)
-                self.drops += 1
-                self.drop_count = (self.drop_count + 1) & 0xFFFFFFFF
-                self.set_sticky(FLAG_OUTPUT_DROP, cycle, cycle + STICKY_WINDOW_OUTPUT)
-                self.retire(waiting, cycle, "dropped")
+        # Events resolve in close order, so only the oldest waiting one can drop.
+        while self.queue and cycle >= self.queue[0].schedule + self.queue[0].slack:
+            waiting = self.queue.pop(0)
+            self.drops += 1
+            self.set_sticky(FLAG_OUTPUT_DROP, cycle, cycle + STICKY_WINDOW_OUTPUT)
+            self.retire(waiting, cycle, "dropped")
         return handshake, tvalid, present
 
     # Input framing
@@ -1383,6 +1403,7 @@ class FuModel:
         action = None
         if apb is not None:
             expect, action = self.apb_access(cycle, *apb)
+        self.retire_edge(cycle)
         enable = self.enable
         handshake, tvalid, present = self.output_edge(cycle)
         self.bank_latch(cycle)

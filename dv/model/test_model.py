@@ -149,7 +149,7 @@ class PuppiArithmeticTest(unittest.TestCase):
         self.assertEqual(fm.log2_fixed(1 << 23), 64 * 23)
         self.assertEqual(fm.log2_fixed(165642), 64 * 17 + 21)
         self.assertEqual(fm.logistic_index(165642, 1000, 0), 109)
-        self.assertEqual(fm.logistic_index(165642, 1000, 3), 13)
+        self.assertEqual(fm.logistic_index(165642, 1000, 3), 14)
         self.assertEqual(fm.logistic_index(165642, 1200, 0), 0)
         self.assertEqual(fm.logistic_index(1 << 23, 0, 0), 255)
 
@@ -263,7 +263,7 @@ class EventTest(unittest.TestCase):
 
     def test_mode_three(self):
         result = fm.compute_event(7, fm.RESERVED, {"track": [track_word(1, 0, 0)]}, barrel_config(), fm.Sizes())
-        self.assertEqual(result.output_words(3), [(1 << 63) | (3 << 34) | (1 << 28) | (3 << 16) | 7])
+        self.assertEqual(result.output_words(3), [(1 << 63) | (3 << 34) | (1 << 30) | (1 << 28) | (3 << 16) | 7])
 
 
 # -----------------------------------------------------------------------------
@@ -315,7 +315,8 @@ class ScheduleTest(unittest.TestCase):
         self.assertEqual(bench.read(fm.EVENT_COUNT).data, 2)
         sticky = bench.read(fm.STICKY)
         self.assertEqual(sticky.data & ~sticky.dont_care,
-                         (1 << fm.FLAG_MODE) | (1 << fm.FLAG_OUTPUT_DROP) | (1 << fm.FLAG_OUTPUT_STALL))
+                         (1 << fm.FLAG_MODE) | (1 << fm.FLAG_NO_VERTEX) | (1 << fm.FLAG_OUTPUT_DROP)
+                         | (1 << fm.FLAG_OUTPUT_STALL))
 
     def test_single_stall_sets_output_stall(self):
         bench = Bench()
@@ -339,7 +340,7 @@ class ScheduleTest(unittest.TestCase):
         bench.step_to(first + 500, tready=1)
         fates = [record.fate for record in bench.model.events]
         self.assertEqual(fates, ["emitted", "discarded", "emitted"])
-        self.assertEqual((bench.handshakes[1][1] >> 25) & 0x1FF, (1 << fm.FLAG_DISCARD) | (1 << fm.FLAG_MODE))
+        self.assertEqual((bench.handshakes[1][1] >> 25) & 0x1FF, (1 << fm.FLAG_DISCARD) | (1 << fm.FLAG_MODE) | (1 << fm.FLAG_NO_VERTEX))
         self.assertEqual(bench.read(fm.DISCARD_COUNT).data, 1)
 
     def test_replaced_frame_flags_framing(self):
@@ -349,7 +350,7 @@ class ScheduleTest(unittest.TestCase):
         bench.step({"track": (header(5), 1)})
         close = bench.empty_event(5, fm.RESERVED)
         bench.step_to(close + fm.LATENCY + 1, tready=1)
-        self.assertEqual((bench.handshakes[0][1] >> 25) & 0x1FF, (1 << fm.FLAG_FRAMING) | (1 << fm.FLAG_MODE))
+        self.assertEqual((bench.handshakes[0][1] >> 25) & 0x1FF, (1 << fm.FLAG_FRAMING) | (1 << fm.FLAG_MODE) | (1 << fm.FLAG_NO_VERTEX))
 
     def test_bank_write_rules(self):
         bench = Bench()

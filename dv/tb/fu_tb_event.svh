@@ -10,6 +10,8 @@ class fu_tb_event;
   bit                    calo_aligned;
   bit                    closing      [LINK_COUNT];
   bit                    burst        [LINK_COUNT];
+  bit                    fixed        [LINK_COUNT];
+  int                    fixed_end    [LINK_COUNT];
   logic           [63:0] words        [LINK_COUNT] [$];
   logic                  lasts        [LINK_COUNT] [$];
   bit                    has_stall;
@@ -18,6 +20,9 @@ class fu_tb_event;
   apb_action_t           apb_actions  [         $];
   int                    reset_offsets[         $];
   int unsigned           reset_lengths[         $];
+  int                    ready_low_offsets[     $];
+  int unsigned           ready_low_lengths[     $];
+  int unsigned           planned_close;
 
   function new(int unsigned id, int unsigned planned_gap);
     event_id = id;

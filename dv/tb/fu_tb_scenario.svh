@@ -129,9 +129,12 @@ class fu_tb_scenario;
   // ---------------------------------------------------------------------------
   // Outside an event: TEST name, SEED n, RESET_CYCLES n, DRAIN n, CLOSES n,
   // SINK profile, CONFIG W|R ..., EVENT id_hex gap, FINISH. Inside an event:
-  // W link data_hex last, QUIET n, ALIGN, CLOSE link, BURST link, STALL
-  // profile, APB offset W|R ..., RESET offset cycles, END_EVENT. Offsets
-  // count cycles from the event's planned close and may be negative.
+  // W link data_hex last, QUIET n, ALIGN, CLOSE link, BURST link, FIX link
+  // offset, STALL profile, APB offset W|R ..., RESET offset cycles,
+  // READY_LOW offset cycles, END_EVENT. Offsets count cycles from the
+  // event's planned close and may be negative. A fixed link sends its words
+  // in consecutive cycles ending at the close plus its offset. READY_LOW
+  // holds out_tready low over its cycles whatever the sink profile says.
   function void load(string file_path);
     int         file;
     bit         finished;
@@ -199,6 +202,12 @@ class fu_tb_scenario;
           "ALIGN": current.calo_aligned = 1'b1;
           "CLOSE": current.closing[link_token(1)] = 1'b1;
           "BURST": current.burst[link_token(1)] = 1'b1;
+          "FIX": begin
+            expect_count(3, 3);
+            link = link_token(1);
+            current.fixed[link]     = 1'b1;
+            current.fixed_end[link] = decimal(2);
+          end
           "STALL": begin
             current.stall     = stall_tokens(1);
             current.has_stall = 1'b1;
@@ -211,6 +220,11 @@ class fu_tb_scenario;
             expect_count(3, 3);
             current.reset_offsets.push_back(decimal(1));
             current.reset_lengths.push_back(decimal(2));
+          end
+          "READY_LOW": begin
+            expect_count(3, 3);
+            current.ready_low_offsets.push_back(decimal(1));
+            current.ready_low_lengths.push_back(decimal(2));
           end
           "END_EVENT": begin
             events.push_back(current);

@@ -12,6 +12,8 @@ class fu_tb_sink;
   local int unsigned    stall_left;
   local int unsigned    budget_left;
   local int unsigned    since_present;
+  local int unsigned    low_first     [$];
+  local int unsigned    low_length    [$];
 
   function new(int unsigned sink_seed, virtual fu_tb_if sink_bus, stall_profile_t sink_profile);
     seed            = sink_seed;
@@ -25,6 +27,13 @@ class fu_tb_sink;
 
   function void set_event_profile(int unsigned event_id, stall_profile_t event_profile);
     profiles[event_id] = event_profile;
+  endfunction
+
+  // Holds out_tready low at edges first to first + length - 1 whatever the
+  // profile says.
+  function void add_low_window(int unsigned first, int unsigned length);
+    low_first.push_back(first);
+    low_length.push_back(length);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -59,6 +68,7 @@ class fu_tb_sink;
     process      self_process;
     logic        previous_valid;
     int unsigned event_id;
+    logic        ready;
     self_process = process::self();
     self_process.srandom(seed);
     previous_valid = 1'b0;
@@ -74,7 +84,11 @@ class fu_tb_sink;
         since_present = 0;
       end
       previous_valid = bus.out_tvalid;
-      bus.out_tready <= next_ready();
+      ready = next_ready();
+      foreach (low_first[index]) begin
+        if (bus.cycle + 1 >= low_first[index] && bus.cycle + 1 < low_first[index] + low_length[index]) ready = 1'b0;
+      end
+      bus.out_tready <= ready;
     end
   endtask
 

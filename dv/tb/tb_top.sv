@@ -154,7 +154,7 @@ module tb_top;
       for (int link = 0; link < LINK_COUNT; link++) begin
         closing[link] = current.closing[link];
         forced |= current.closing[link];
-        if (current.word_count(link) != 0) candidates.push_back(link);
+        if (current.word_count(link) != 0 && !current.fixed[link]) candidates.push_back(link);
       end
       if (!forced && candidates.size() != 0) begin
         pick = 3'(candidates[$urandom_range(candidates.size()-1)]);
@@ -174,6 +174,9 @@ module tb_top;
                                        burst || current.burst[LINK_EM], positions);
           drivers[LINK_EM].add_frame(current.words[LINK_EM], current.lasts[LINK_EM], positions, current.word_count(
                                      LINK_EM));
+        end else if (current.fixed[link]) begin
+          drivers[link].plan_positions(count, first, 32'(int'(close) + current.fixed_end[link]), 1'b1, 1'b1,
+                                       positions);
         end else begin
           drivers[link].plan_positions(count, first, close, closing[link], burst, positions);
         end
@@ -190,6 +193,7 @@ module tb_top;
         reset_queue.push_back('{cycle: int'(close) + current.reset_offsets[index],
                               length: current.reset_lengths[index]});
       end
+      current.planned_close = close;
       previous_close = close;
     end
     return previous_close;
@@ -270,6 +274,13 @@ module tb_top;
     // Traffic and drain
     traffic_start  = bus.cycle;
     last_close     = plan_traffic(scenario, drivers, host, traffic_start);
+    foreach (scenario.events[index]) begin
+      foreach (scenario.events[index].ready_low_offsets[window]) begin
+        sink.add_low_window(32'(int'(scenario.events[index].planned_close) +
+                                scenario.events[index].ready_low_offsets[window]),
+                            scenario.events[index].ready_low_lengths[window]);
+      end
+    end
     watchdog_limit = last_close + scenario.drain_cycles + WATCHDOG_MARGIN;
     while (bus.cycle < last_close + scenario.drain_cycles) @(posedge clk);
     host.wait_idle();

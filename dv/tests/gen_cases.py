@@ -156,7 +156,7 @@ def reciprocal(distance2):
 
 
 def puppi_term(reference_pt, distance2):
-    return (min(reference_pt, 255) ** 2 * reciprocal(distance2)) >> 12
+    return (min(reference_pt, 255) ** 2 * reciprocal(distance2)) >> 11
 
 
 def puppi_weight(bank, mode_number, total):
@@ -166,7 +166,8 @@ def puppi_weight(bank, mode_number, total):
         exponent = most_significant_bit(total)
         mantissa = ((total << 6) >> exponent) & 63
         excess = 64 * exponent + LOG2_TABLE[mantissa] - mode["logistic_base"]
-        index = 0 if excess < 0 else min(excess >> mode["logistic_shift"], 255)
+        half = (1 << mode["logistic_shift"]) >> 1
+        index = 0 if excess < 0 else min((excess + half) >> mode["logistic_shift"], 255)
     return bank["logistic"][mode_number * 256 + index]
 
 
