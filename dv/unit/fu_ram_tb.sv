@@ -1,0 +1,492 @@
+// =============================================================================
+// fu_ram_tb.sv
+// Random test of the RAM wrappers and reset synchronizer
+// =============================================================================
+// Blocking assignments in clocked processes update the reference models, and
+// each random draw uses only some of its bits.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+module fu_ram_tb;
+
+  // ---------------------------------------------------------------------------
+  // Configurations
+  // ---------------------------------------------------------------------------
+  // Expected macro shapes come from the area rule of the wrappers, worked out
+  // separately from the RTL. A zero depth means the array stays in flops.
+  localparam int CONFIGS = 18;
+  localparam int FIELDS = 7;
+  localparam int DEPTH_FIELD = 0;
+  localparam int WIDTH_FIELD = 1;
+  localparam int ADDRESS_FIELD = 2;
+  localparam int RAM_1R1W_DEPTH_FIELD = 3;
+  localparam int RAM_1R1W_WIDTH_FIELD = 4;
+  localparam int RAM_1P_DEPTH_FIELD = 5;
+  localparam int RAM_1P_WIDTH_FIELD = 6;
+
+  // verilog_format: off
+  function automatic int config_field(input int index, input int field);
+    int row[FIELDS];
+    case (index)
+      //             depth  width addr  1r1w macro  1p macro
+       0:      row = '{  64,    10,  6,   0,   0,   64,  20};
+       1:      row = '{  64,    51,  6,  64,  64,   64,  28};
+       2:      row = '{  64,    38,  6,  64,  64,   64,  20};
+       3:      row = '{  32,    46,  5,  32,  46,   32,  46};
+       4:      row = '{ 128,    36,  7, 128,  64,  128,  64};
+       5:      row = '{ 128,    64,  7, 128,  64,  128,  64};
+       6:      row = '{ 128,    22,  7, 128,  64,   64,  22};
+       7:      row = '{1024,     8, 10, 128,  64,  512,   8};
+       8:      row = '{ 100,    70,  7, 128,  64,   64,  25};
+       9:      row = '{  16,     8,  5,   0,   0,    0,   0};
+      10:      row = '{ 200,    30,  8, 128,  64,  256,  32};
+      11:      row = '{  64,    48,  6,  64,  64,   64,  25};
+      12:      row = '{  64,    21,  6,  64,  64,   64,  21};
+      13:      row = '{ 256,    34,  8, 128,  64,  256,  34};
+      14:      row = '{ 256,    64,  8, 128,  64,  256,  64};
+      15:      row = '{ 256,   128,  8, 128,  64,  256, 128};
+      16:      row = '{2048,    39, 11, 128,  64, 2048,  39};
+      17:      row = '{ 256,   256,  8, 128,  64,  256, 256};
+      default: row = '{   0,     0,  0,   0,   0,    0,   0};
+    endcase
+    return row[field];
+  endfunction
+  // verilog_format: on
+
+  localparam int MAXIMUM_WIDTH = 256;
+  localparam int COLLISION_CONFIG = 1;
+  localparam int COLLISION_CYCLE = 3000;
+  localparam int RESET_ROUNDS = 40;
+
+`ifdef FU_ASAP7_MACROS
+  localparam bit MACRO_BUILD = 1'b1;
+`else
+  localparam bit MACRO_BUILD = 1'b0;
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Clock, seed and run control
+  // ---------------------------------------------------------------------------
+  logic        clk;
+  int unsigned seed;
+  int unsigned cycles;
+  bit          collide;
+  bit          running;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned read_checks     [2*CONFIGS];
+  int unsigned hold_checks     [2*CONFIGS];
+  int unsigned reset_checks;
+  bit          reset_test_done;
+
+  initial begin
+    clk             = 1'b0;
+    seed            = 1;
+    cycles          = 40000;
+    running         = 1'b0;
+    cycle           = 0;
+    errors          = 0;
+    reset_checks    = 0;
+    reset_test_done = 1'b0;
+    for (int index = 0; index < 2 * CONFIGS; index++) begin
+      read_checks[index] = 0;
+      hold_checks[index] = 0;
+    end
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("cycles=%d", cycles));
+    collide = $test$plusargs("collide");
+  end
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    if (running) begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  function automatic int unsigned next_random(input int unsigned state);
+    int unsigned value;
+    value = state ^ (state << 13);
+    value = value ^ (value >> 17);
+    value = value ^ (value << 5);
+    return value;
+  endfunction
+
+  task automatic report_error(input string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("%0t ERROR %s", $time, message);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RAM instances and reference models
+  // ---------------------------------------------------------------------------
+  for (genvar config_index = 0; config_index < CONFIGS; config_index++) begin : g_config
+    localparam int DEPTH = config_field(config_index, DEPTH_FIELD);
+    localparam int WIDTH = config_field(config_index, WIDTH_FIELD);
+    localparam int ADDRESS_WIDTH = config_field(config_index, ADDRESS_FIELD);
+    localparam int ENTRIES = 2 ** ADDRESS_WIDTH;
+
+    logic                     write_enable;
+    logic [ADDRESS_WIDTH-1:0] write_address;
+    logic [        WIDTH-1:0] write_data;
+    logic                     read_enable;
+    logic [ADDRESS_WIDTH-1:0] read_address;
+    logic [        WIDTH-1:0] read_data;
+
+    logic                     port_enable;
+    logic                     port_write_enable;
+    logic [ADDRESS_WIDTH-1:0] port_address;
+    logic [        WIDTH-1:0] port_write_data;
+    logic [        WIDTH-1:0] port_read_data;
+
+    fu_ram_1r1w #(
+        .DEPTH        (DEPTH),
+        .WIDTH        (WIDTH),
+        .ADDRESS_WIDTH(ADDRESS_WIDTH)
+    ) u_ram_1r1w (
+        .clk          (clk),
+        .write_enable (write_enable),
+        .write_address(write_address),
+        .write_data   (write_data),
+        .read_enable  (read_enable),
+        .read_address (read_address),
+        .read_data    (read_data)
+    );
+
+    fu_ram_1p #(
+        .DEPTH        (DEPTH),
+        .WIDTH        (WIDTH),
+        .ADDRESS_WIDTH(ADDRESS_WIDTH)
+    ) u_ram_1p (
+        .clk         (clk),
+        .enable      (port_enable),
+        .write_enable(port_write_enable),
+        .address     (port_address),
+        .write_data  (port_write_data),
+        .read_data   (port_read_data)
+    );
+
+    logic        [WIDTH-1:0] reference_1r1w      [ENTRIES];
+    bit                      written_1r1w        [ENTRIES];
+    logic        [WIDTH-1:0] expected_1r1w;
+    bit                      expected_1r1w_known;
+    bit                      read_1r1w_last;
+
+    logic        [WIDTH-1:0] reference_1p        [ENTRIES];
+    bit                      written_1p          [ENTRIES];
+    logic        [WIDTH-1:0] expected_1p;
+    bit                      expected_1p_known;
+    bit                      read_1p_last;
+
+    int unsigned             random_state;
+
+    function automatic logic [WIDTH-1:0] random_data(inout int unsigned state);
+      logic [MAXIMUM_WIDTH-1:0] word;
+      for (int part = 0; part < MAXIMUM_WIDTH / 32; part++) begin
+        state             = next_random(state);
+        word[part*32+:32] = state;
+      end
+      return word[WIDTH-1:0];
+    endfunction
+
+    // Initial state and mapping
+    initial begin
+      int expected_depth;
+      int expected_width;
+
+      write_enable        = 1'b0;
+      write_address       = '0;
+      write_data          = '0;
+      read_enable         = 1'b0;
+      read_address        = '0;
+      port_enable         = 1'b0;
+      port_write_enable   = 1'b0;
+      port_address        = '0;
+      port_write_data     = '0;
+      expected_1r1w_known = 1'b0;
+      read_1r1w_last      = 1'b0;
+      expected_1p_known   = 1'b0;
+      read_1p_last        = 1'b0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        written_1r1w[entry] = 1'b0;
+        written_1p[entry]   = 1'b0;
+      end
+      #1;
+      random_state   = seed * 32'h9e37_79b9 + config_index * 32'h85eb_ca6b + 1;
+
+      expected_depth = MACRO_BUILD ? config_field(config_index, RAM_1R1W_DEPTH_FIELD) : 0;
+      expected_width = MACRO_BUILD ? config_field(config_index, RAM_1R1W_WIDTH_FIELD) : 0;
+      if (u_ram_1r1w.MACRO_DEPTH != expected_depth || u_ram_1r1w.MACRO_WIDTH != expected_width) begin
+        report_error($sformatf(
+                     "1r1w %0dx%0d maps to %0dx%0d, expected %0dx%0d",
+                     DEPTH,
+                     WIDTH,
+                     u_ram_1r1w.MACRO_DEPTH,
+                     u_ram_1r1w.MACRO_WIDTH,
+                     expected_depth,
+                     expected_width
+                     ));
+      end
+
+      expected_depth = MACRO_BUILD ? config_field(config_index, RAM_1P_DEPTH_FIELD) : 0;
+      expected_width = MACRO_BUILD ? config_field(config_index, RAM_1P_WIDTH_FIELD) : 0;
+      if (u_ram_1p.MACRO_DEPTH != expected_depth || u_ram_1p.MACRO_WIDTH != expected_width) begin
+        report_error($sformatf(
+                     "1p %0dx%0d maps to %0dx%0d, expected %0dx%0d",
+                     DEPTH,
+                     WIDTH,
+                     u_ram_1p.MACRO_DEPTH,
+                     u_ram_1p.MACRO_WIDTH,
+                     expected_depth,
+                     expected_width
+                     ));
+      end
+
+      $display("config %2d: %4dx%-3d 1r1w macro %3dx%-3d 1p macro %4dx%-3d", config_index, DEPTH,
+               WIDTH, u_ram_1r1w.MACRO_DEPTH, u_ram_1r1w.MACRO_WIDTH, u_ram_1p.MACRO_DEPTH,
+               u_ram_1p.MACRO_WIDTH);
+    end
+
+    // Check, model, drive
+    always @(posedge clk) begin
+      int unsigned                     fill;
+      int unsigned                     draw;
+      logic                            next_write_enable;
+      logic        [ADDRESS_WIDTH-1:0] next_write_address;
+      logic                            next_read_enable;
+      logic        [ADDRESS_WIDTH-1:0] next_read_address;
+      logic                            next_port_enable;
+      logic                            next_port_write_enable;
+      logic        [ADDRESS_WIDTH-1:0] next_port_address;
+
+      if (running) begin
+        // Outputs of the previous edge
+        if (expected_1r1w_known) begin
+          if (read_data !== expected_1r1w) begin
+            report_error($sformatf(
+                         "1r1w %0dx%0d cycle %0d: read %h, expected %h",
+                         DEPTH,
+                         WIDTH,
+                         cycle,
+                         read_data,
+                         expected_1r1w
+                         ));
+          end
+          if (read_1r1w_last) read_checks[2*config_index]++;
+          else hold_checks[2*config_index]++;
+        end
+        if (expected_1p_known) begin
+          if (port_read_data !== expected_1p) begin
+            report_error($sformatf(
+                         "1p %0dx%0d cycle %0d: read %h, expected %h",
+                         DEPTH,
+                         WIDTH,
+                         cycle,
+                         port_read_data,
+                         expected_1p
+                         ));
+          end
+          if (read_1p_last) read_checks[2*config_index+1]++;
+          else hold_checks[2*config_index+1]++;
+        end
+
+        // Reference update for the inputs sampled at this edge
+        read_1r1w_last = read_enable;
+        if (read_enable) begin
+          expected_1r1w       = reference_1r1w[read_address];
+          expected_1r1w_known = written_1r1w[read_address];
+        end
+        if (write_enable) begin
+          reference_1r1w[write_address] = write_data;
+          written_1r1w[write_address]   = 1'b1;
+        end
+
+        read_1p_last = port_enable && !port_write_enable;
+        if (port_enable && port_write_enable) begin
+          reference_1p[port_address] = port_write_data;
+          written_1p[port_address]   = 1'b1;
+        end else if (port_enable) begin
+          expected_1p       = reference_1p[port_address];
+          expected_1p_known = written_1p[port_address];
+        end
+
+        // Stimulus: a fill pass over every address, then random traffic
+        fill = cycle;
+        random_state = next_random(random_state);
+        draw = random_state;
+        if (fill < DEPTH) begin
+          next_write_enable  = 1'b1;
+          next_write_address = ADDRESS_WIDTH'(fill);
+        end else begin
+          next_write_enable  = draw[31];
+          next_write_address = ADDRESS_WIDTH'(draw[23:0] % DEPTH);
+        end
+
+        random_state = next_random(random_state);
+        draw = random_state;
+        next_read_enable = draw[30:28] > 3'd2;
+        next_read_address = ADDRESS_WIDTH'(draw[23:0] % DEPTH);
+        if (next_write_enable && next_read_enable && next_read_address == next_write_address) begin
+          if (collide && config_index == COLLISION_CONFIG && cycle >= COLLISION_CYCLE) begin
+            $display("%0t collision injected on %0dx%0d", $time, DEPTH, WIDTH);
+          end else begin
+            next_read_enable = 1'b0;
+          end
+        end
+
+        random_state = next_random(random_state);
+        draw = random_state;
+        if (fill < DEPTH) begin
+          next_port_enable       = 1'b1;
+          next_port_write_enable = 1'b1;
+          next_port_address      = ADDRESS_WIDTH'(fill);
+        end else begin
+          next_port_enable       = draw[31:30] != 2'd0;
+          next_port_write_enable = draw[29];
+          next_port_address      = ADDRESS_WIDTH'(draw[23:0] % DEPTH);
+        end
+
+        write_enable      <= next_write_enable;
+        write_address     <= next_write_address;
+        write_data        <= random_data(random_state);
+        read_enable       <= next_read_enable;
+        read_address      <= next_read_address;
+        port_enable       <= next_port_enable;
+        port_write_enable <= next_port_write_enable;
+        port_address      <= next_port_address;
+        port_write_data   <= random_data(random_state);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reset synchronizer
+  // ---------------------------------------------------------------------------
+  logic rst_n_async;
+  wire  rst_n_sync;
+
+  fu_reset_sync u_reset_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n_async),
+      .rst_n_sync (rst_n_sync)
+  );
+
+  task automatic expect_reset(input logic expected, input string step);
+    reset_checks++;
+    if (rst_n_sync !== expected) begin
+      report_error($sformatf(
+                   "reset synchronizer, %s: rst_n_sync %b, expected %b", step, rst_n_sync, expected
+                   ));
+    end
+  endtask
+
+  initial begin : reset_test
+    int unsigned reset_state;
+    int unsigned draw;
+
+    rst_n_async = 1'b0;
+    #1;
+    reset_state = seed * 32'h2545_f491 + 7;
+    @(posedge clk);
+    #1;
+    expect_reset(1'b0, "held at start");
+    for (int round = 0; round < RESET_ROUNDS; round++) begin
+      reset_state = next_random(reset_state);
+      draw = reset_state;
+      repeat (draw % 4) @(posedge clk);
+
+      // Release off the clock edge, then two edges to leave reset
+      @(posedge clk);
+      repeat (1 + (draw >> 8) % 8) #1;
+      rst_n_async = 1'b1;
+      @(posedge clk);
+      #0.5;
+      expect_reset(1'b0, "first edge after release");
+      if (draw[4]) begin
+        // Asserted again before the second edge
+        #1;
+        rst_n_async = 1'b0;
+        #0.1;
+        expect_reset(1'b0, "assert before release completes");
+        @(posedge clk);
+        #0.5;
+        expect_reset(1'b0, "edge after short release");
+      end else begin
+        @(posedge clk);
+        #0.5;
+        expect_reset(1'b1, "second edge after release");
+        repeat ((draw >> 12) % 5) @(posedge clk);
+        #0.5;
+        expect_reset(1'b1, "held released");
+
+        // Assert between edges, with no clock edge to carry it
+        repeat (1 + (draw >> 16) % 3) #1;
+        rst_n_async = 1'b0;
+        #0.1;
+        expect_reset(1'b0, "asynchronous assert");
+      end
+    end
+    reset_test_done = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  initial begin
+    string build_name;
+    string collision_note;
+
+    #1;
+    build_name     = MACRO_BUILD ? "macro" : "behavioural";
+    collision_note = collide ? ", collision injected" : "";
+    $display("fu_ram_tb: seed %0d, %0d cycles, %s build%s", seed, cycles, build_name,
+             collision_note);
+    repeat (2) @(posedge clk);
+    running <= 1'b1;
+    wait (cycle == cycles);
+    wait (reset_test_done);
+
+    for (int index = 0; index < 2 * CONFIGS; index++) begin
+      if (read_checks[index] < 1000 || hold_checks[index] < 100) begin
+        report_error($sformatf(
+                     "%s %0dx%0d: only %0d read and %0d hold checks",
+                     (index % 2) != 0 ? "1p" : "1r1w",
+                     config_field(
+                         index / 2, DEPTH_FIELD
+                     ),
+                     config_field(
+                         index / 2, WIDTH_FIELD
+                     ),
+                     read_checks[index],
+                     hold_checks[index]
+                     ));
+      end
+    end
+    if (reset_checks < 2 * RESET_ROUNDS) begin
+      report_error($sformatf("only %0d reset synchronizer checks", reset_checks));
+    end
+
+    if (errors != 0) begin
+      $fatal(1, "fu_ram_tb FAIL: %0d errors", errors);
+    end
+    $display("fu_ram_tb PASS: %0d configurations, %0d reset checks", CONFIGS, reset_checks);
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on BLKSEQ */
+
+bind fu_ram_1r1w fu_ram_1r1w_checker #(
+    .DEPTH        (DEPTH),
+    .WIDTH        (WIDTH),
+    .ADDRESS_WIDTH(ADDRESS_WIDTH)
+) u_fu_ram_1r1w_checker (
+    .clk          (clk),
+    .write_enable (write_enable),
+    .write_address(write_address),
+    .read_enable  (read_enable),
+    .read_address (read_address)
+);

@@ -1,0 +1,411 @@
+// =============================================================================
+// tb_link.sv
+// Self-checking unit testbench of the linker
+// =============================================================================
+// Stimulus and expected results come from gen_link.py, which calls the Python
+// reference model. Inputs change on the falling edge and outputs are sampled
+// on the rising edge, so cycle N below is the period that ends with edge N+1.
+// Counters and flags shared with the sequence use blocking assignments.
+/* verilator lint_off BLKSEQ */
+module tb_link;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "fu_fields.vh"
+  `include "fu_descriptor.vh"
+  `include "fu_csr_map.vh"
+  `include "fu_schedule.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam TRACKS = 30;
+  localparam HADRONIC = 20;
+  localparam EM = 15;
+  localparam MUONS = 4;
+  localparam LANE_BUS_WIDTH = (HADRONIC + EM + MUONS) * LANE_RECORD_WIDTH;
+  localparam STORE_DEPTH = 32;
+  localparam MAX_EVENTS = 160;
+  localparam EXPECT_WIDTH = 10;
+  localparam RANDOM_WIDTH = 1024;
+  localparam REPORT_LIMIT = 30;
+
+  // The track store of an event is written from C + 64 of the event two
+  // before it, the earliest cycle fu_in can write it under the input contract.
+  localparam TRACK_WRITE_LEAD = 66;
+  localparam FIRST_EVENT_LEAD = TRACK_WRITE_LEAD + 8;
+  localparam DRAIN_CYCLES = LINK_START_OFFSET + TRACKS + 40;
+  localparam WATCHDOG_MARGIN = 200;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and device under test
+  // ---------------------------------------------------------------------------
+  logic                           clk;
+  logic                           rst_n;
+  logic [          CFG_WIDTH-1:0] csr_config_bank0;
+  logic [          CFG_WIDTH-1:0] csr_config_bank1;
+  logic                           in_close;
+  logic [         DESC_WIDTH-1:0] in_descriptor;
+  logic [     LANE_BUS_WIDTH-1:0] in_lane_records;
+  logic [ TRACK_RECORD_WIDTH-1:0] in_track_read_data;
+  wire                            link_track_read_enable;
+  wire  [  TRACK_INDEX_WIDTH-1:0] link_track_read_address;
+  wire                            link_track_read_bank;
+  wire                            link_start;
+  wire  [         DESC_WIDTH-1:0] link_descriptor;
+  wire                            link_result_valid;
+  wire  [  TRACK_INDEX_WIDTH-1:0] link_result_index;
+  wire  [ TRACK_RECORD_WIDTH-1:0] link_result_record;
+  wire                            link_result_cluster_valid;
+  wire  [CLUSTER_INDEX_WIDTH-1:0] link_result_cluster;
+  wire                            link_result_em;
+  wire                            link_result_muon;
+
+  fu_link #(
+      .TRACKS  (TRACKS),
+      .HADRONIC(HADRONIC),
+      .EM      (EM),
+      .MUONS   (MUONS)
+  ) u_link (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .csr_config_bank0         (csr_config_bank0),
+      .csr_config_bank1         (csr_config_bank1),
+      .in_close                 (in_close),
+      .in_descriptor            (in_descriptor),
+      .in_lane_records          (in_lane_records),
+      .in_track_read_data       (in_track_read_data),
+      .link_track_read_enable   (link_track_read_enable),
+      .link_track_read_address  (link_track_read_address),
+      .link_track_read_bank     (link_track_read_bank),
+      .link_start               (link_start),
+      .link_descriptor          (link_descriptor),
+      .link_result_valid        (link_result_valid),
+      .link_result_index        (link_result_index),
+      .link_result_record       (link_result_record),
+      .link_result_cluster_valid(link_result_cluster_valid),
+      .link_result_cluster      (link_result_cluster),
+      .link_result_em           (link_result_em),
+      .link_result_muon         (link_result_muon)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Case data
+  // ---------------------------------------------------------------------------
+  int                              event_count;
+  int                              gap_cycles      [MAX_EVENTS];
+  longint                          close_cycle     [MAX_EVENTS];
+  logic   [        DESC_WIDTH-1:0] event_descriptor[MAX_EVENTS];
+  logic   [    LANE_BUS_WIDTH-1:0] event_lanes     [MAX_EVENTS];
+  logic   [TRACK_RECORD_WIDTH-1:0] event_tracks    [MAX_EVENTS] [STORE_DEPTH];
+  logic   [      EXPECT_WIDTH-1:0] event_expect    [MAX_EVENTS] [     TRACKS];
+  bit                              event_started   [MAX_EVENTS];
+  bit                              phase_active;
+  int                              phase_index;
+  int                              total_events;
+
+  longint                          cycle;
+  longint                          watchdog_limit;
+  int                              errors;
+  int                              checks;
+
+  function automatic logic [RANDOM_WIDTH-1:0] random_bits();
+    logic [RANDOM_WIDTH-1:0] value;
+    for (int word = 0; word < RANDOM_WIDTH / 32; word++) value[word*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  task automatic report_error(input string text);
+    errors++;
+    if (errors <= REPORT_LIMIT)
+      $display("tb_link: ERROR cycle %0d phase %0d: %s", cycle, phase_index, text);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle count and watchdog
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (watchdog_limit != 0 && cycle > watchdog_limit) begin
+      $display("tb_link: FAIL watchdog at cycle %0d, phase %0d did not complete", cycle,
+               phase_index);
+      $fatal(1, "tb_link: watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Close strobe, descriptor and lane records
+  // ---------------------------------------------------------------------------
+  // Only part of each random draw is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  always @(negedge clk) begin
+    logic [RANDOM_WIDTH-1:0] noise;
+    noise = random_bits();
+    in_close        <= 1'b0;
+    in_descriptor   <= noise[DESC_WIDTH-1:0];
+    in_lane_records <= noise[LANE_BUS_WIDTH-1:0];
+    if (phase_active) begin
+      for (int number = 0; number < event_count; number++) begin
+        if (close_cycle[number] == cycle) begin
+          in_close        <= 1'b1;
+          in_descriptor   <= event_descriptor[number];
+          in_lane_records <= event_lanes[number];
+        end
+      end
+    end
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Behavioural track store, two banks, one cycle read latency
+  // ---------------------------------------------------------------------------
+  logic [TRACK_RECORD_WIDTH-1:0] track_store[2][STORE_DEPTH];
+
+  always @(posedge clk) begin
+    if (phase_active) begin
+      for (int number = 0; number < event_count; number++) begin
+        longint offset;
+        offset = cycle - (close_cycle[number] - TRACK_WRITE_LEAD);
+        if (offset >= 0 && offset < STORE_DEPTH)
+          track_store[event_descriptor[number][DESC_SLOT4_LSB]][5'(offset)] <= event_tracks[number][5'(offset)];
+      end
+    end
+    if (link_track_read_enable)
+      in_track_read_data <= track_store[link_track_read_bank][link_track_read_address];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result stream
+  // ---------------------------------------------------------------------------
+  int next_event;
+  int result_event;
+  int result_slot;
+
+  always @(posedge clk) begin
+    if (phase_active) begin
+      if (result_event >= 0) begin
+        logic [EXPECT_WIDTH-1:0] expected;
+        expected = event_expect[result_event][result_slot];
+        checks++;
+        if (link_result_valid !== expected[0])
+          report_error($sformatf(
+                       "event %0d slot %0d: valid expected %0d seen %0d",
+                       result_event,
+                       result_slot,
+                       expected[0],
+                       link_result_valid
+                       ));
+        else if (expected[0]) begin
+          if (link_result_index !== TRACK_INDEX_WIDTH'(result_slot))
+            report_error(
+                $sformatf(
+                "event %0d slot %0d: index seen %0d", result_event, result_slot, link_result_index
+                ));
+          if (link_result_record !== event_tracks[result_event][result_slot])
+            report_error($sformatf(
+                         "event %0d slot %0d: record expected %h seen %h",
+                         result_event,
+                         result_slot,
+                         event_tracks[result_event][result_slot],
+                         link_result_record
+                         ));
+          if (link_result_cluster_valid !== expected[1]
+              || (expected[1] && link_result_cluster !== expected[7:2])
+              || link_result_em !== expected[8] || link_result_muon !== expected[9])
+            report_error($sformatf(
+                         "event %0d slot %0d: cluster (valid %0d index %0d em %0d) muon %0d expected, (valid %0d index %0d em %0d) muon %0d seen",
+                         result_event,
+                         result_slot,
+                         expected[1],
+                         expected[7:2],
+                         expected[8],
+                         expected[9],
+                         link_result_cluster_valid,
+                         link_result_cluster,
+                         link_result_em,
+                         link_result_muon
+                         ));
+        end
+        if (result_slot == TRACKS - 1) result_event <= -1;
+        else result_slot <= result_slot + 1;
+      end
+      if (link_start) begin
+        if (result_event >= 0 && result_slot != TRACKS - 1)
+          report_error("link_start inside a result stream");
+        if (next_event >= event_count) report_error("link_start with no event outstanding");
+        else begin
+          if (cycle != close_cycle[next_event] + LINK_START_OFFSET)
+            report_error($sformatf(
+                         "event %0d: link_start at T0 + %0d, expected T0 + %0d",
+                         next_event,
+                         cycle - close_cycle[next_event],
+                         LINK_START_OFFSET
+                         ));
+          if (link_descriptor !== event_descriptor[next_event])
+            report_error($sformatf(
+                         "event %0d: descriptor expected %h seen %h",
+                         next_event,
+                         event_descriptor[next_event],
+                         link_descriptor
+                         ));
+          event_started[next_event] = 1'b1;
+          result_event <= next_event;
+          result_slot  <= 1;
+          next_event   <= next_event + 1;
+          result_check_start(next_event);
+        end
+      end
+    end
+  end
+
+  // The first slot is checked in the link_start cycle itself.
+  task automatic result_check_start(input int number);
+    logic [EXPECT_WIDTH-1:0] expected;
+    expected = event_expect[number][0];
+    checks++;
+    if (link_result_valid !== expected[0])
+      report_error(
+          $sformatf(
+          "event %0d slot 0: valid expected %0d seen %0d", number, expected[0], link_result_valid));
+    else if (expected[0]) begin
+      if (link_result_index !== '0)
+        report_error($sformatf("event %0d slot 0: index seen %0d", number, link_result_index));
+      if (link_result_record !== event_tracks[number][0])
+        report_error($sformatf(
+                     "event %0d slot 0: record expected %h seen %h",
+                     number,
+                     event_tracks[number][0],
+                     link_result_record
+                     ));
+      if (link_result_cluster_valid !== expected[1] || (expected[1] && link_result_cluster !== expected[7:2])
+          || link_result_em !== expected[8] || link_result_muon !== expected[9])
+        report_error($sformatf(
+                     "event %0d slot 0: cluster (valid %0d index %0d em %0d) muon %0d expected, (valid %0d index %0d em %0d) muon %0d seen",
+                     number,
+                     expected[1],
+                     expected[7:2],
+                     expected[8],
+                     expected[9],
+                     link_result_cluster_valid,
+                     link_result_cluster,
+                     link_result_em,
+                     link_result_muon
+                     ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Case file
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int read_value(input int file, output logic [RANDOM_WIDTH-1:0] value);
+    int count;
+    value = '0;
+    count = $fscanf(file, "%h", value);
+    if (count != 1) begin
+      $display("tb_link: FAIL case file ended early or holds an unparsed token");
+      $fatal(1, "tb_link: case file");
+    end
+    return count;
+  endfunction
+
+  task automatic read_phase(input int file);
+    logic [RANDOM_WIDTH-1:0] value;
+    void'(read_value(file, value));
+    csr_config_bank0 = value[CFG_WIDTH-1:0];
+    void'(read_value(file, value));
+    csr_config_bank1 = value[CFG_WIDTH-1:0];
+    void'(read_value(file, value));
+    event_count = int'(value[31:0]);
+    if (event_count > MAX_EVENTS)
+      $fatal(1, "tb_link: phase holds more than %0d events", MAX_EVENTS);
+    for (int number = 0; number < event_count; number++) begin
+      void'(read_value(file, value));
+      gap_cycles[number] = int'(value[31:0]);
+      void'(read_value(file, value));
+      event_descriptor[number] = value[DESC_WIDTH-1:0];
+      void'(read_value(file, value));
+      event_lanes[number] = value[LANE_BUS_WIDTH-1:0];
+      for (int slot = 0; slot < STORE_DEPTH; slot++) begin
+        void'(read_value(file, value));
+        event_tracks[number][slot] = value[TRACK_RECORD_WIDTH-1:0];
+      end
+      for (int slot = 0; slot < TRACKS; slot++) begin
+        void'(read_value(file, value));
+        event_expect[number][slot] = value[EXPECT_WIDTH-1:0];
+      end
+      event_started[number] = 1'b0;
+    end
+  endtask
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  initial begin
+    string                          case_path;
+    int                             file;
+    int unsigned                    seed;
+    int                             phases;
+    logic        [RANDOM_WIDTH-1:0] value;
+
+    cycle              = 0;
+    watchdog_limit     = 0;
+    errors             = 0;
+    checks             = 0;
+    phase_active       = 1'b0;
+    phase_index        = 0;
+    total_events       = 0;
+    next_event         = 0;
+    result_event       = -1;
+    result_slot        = 0;
+    rst_n              = 1'b0;
+    csr_config_bank0   = '0;
+    csr_config_bank1   = '0;
+    in_track_read_data = '0;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("case=%s", case_path)) $fatal(1, "tb_link: +case=<file> is required");
+    file = $fopen(case_path, "r");
+    if (file == 0) $fatal(1, "tb_link: cannot open %s", case_path);
+    void'(read_value(file, value));
+    phases = int'(value[31:0]);
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    watchdog_limit = 1000;
+
+    for (phase_index = 0; phase_index < phases; phase_index++) begin
+      @(negedge clk);
+      read_phase(file);
+      close_cycle[0] = cycle + FIRST_EVENT_LEAD;
+      for (int number = 1; number < event_count; number++)
+      close_cycle[number] = close_cycle[number-1] + longint'(gap_cycles[number]);
+      next_event = 0;
+      watchdog_limit = close_cycle[event_count-1] + DRAIN_CYCLES + WATCHDOG_MARGIN;
+      phase_active = 1'b1;
+      while (cycle < close_cycle[event_count-1] + DRAIN_CYCLES) @(negedge clk);
+      for (int number = 0; number < event_count; number++)
+      if (!event_started[number]) report_error($sformatf("event %0d: no link_start seen", number));
+      phase_active = 1'b0;
+      total_events += event_count;
+      repeat (10) @(negedge clk);
+    end
+    $fclose(file);
+
+    if (errors == 0 && checks == total_events * TRACKS)
+      $display("tb_link: PASS %0d events, %0d slot checks", total_events, checks);
+    else begin
+      $display("tb_link: FAIL %0d errors, %0d events, %0d of %0d slot checks", errors,
+               total_events, checks, total_events * TRACKS);
+      $fatal(1, "tb_link: failed");
+    end
+    $finish;
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

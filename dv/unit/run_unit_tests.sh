@@ -1,0 +1,116 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_unit_tests.sh
+# Build and run every unit testbench
+# =============================================================================
+set -uo pipefail
+
+if [ $# -ne 1 ]; then
+  echo "usage: bash dv/unit/run_unit_tests.sh <build-dir>" >&2
+  exit 2
+fi
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+mkdir -p "$1"
+build_root=$(cd "$1" && pwd)
+build=$build_root/unit
+seed=${SEED:-1}
+jobs=2
+passed=0
+failed=0
+
+cd "$root"
+
+result() {
+  local name=$1 status=$2 detail=$3
+  if [ "$status" = PASS ]; then
+    passed=$((passed + 1))
+    echo "unit: $name PASS"
+  else
+    failed=$((failed + 1))
+    echo "unit: $name FAIL, $detail"
+  fi
+}
+
+for tool in verilator python3; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "unit: $tool not found"
+    echo "unit: 0 passed, 1 failed"
+    exit 1
+  fi
+done
+
+# -----------------------------------------------------------------------------
+# Linker, PUPPI and sorter testbenches
+# -----------------------------------------------------------------------------
+for unit in link puppi sort; do
+  unit_build=$build/$unit
+  mkdir -p "$unit_build/cases"
+
+  if ! python3 "dv/unit/$unit/gen_$unit.py" "$unit_build/cases" >"$unit_build/gen.log" 2>&1; then
+    result "${unit}_generator" FAIL "see $unit_build/gen.log"
+    continue
+  fi
+  mapfile -t tests <"$unit_build/gen.log"
+  if [ ${#tests[@]} -eq 0 ]; then
+    result "${unit}_generator" FAIL "no test cases written"
+    continue
+  fi
+
+  sources=()
+  missing=""
+  for file in "rtl/fu_$unit.v" rtl/fu_ram_1r1w.v rtl/fu_ram_1p.v; do
+    [ -f "$file" ] || missing="$missing $file"
+  done
+  for file in rtl/fu_"$unit"*.v rtl/fu_ram_1r1w.v rtl/fu_ram_1p.v; do
+    [ -f "$file" ] && sources+=("$file")
+  done
+  for file in dv/checkers/fu_ram_1r1w_checker.sv "dv/checkers/fu_${unit}_checker.sv"; do
+    [ -f "$file" ] && sources+=("$file")
+  done
+  sources+=("dv/unit/$unit/tb_$unit.sv")
+
+  if [ -n "$missing" ]; then
+    for test in "${tests[@]}"; do
+      result "$test" FAIL "missing$missing"
+    done
+    continue
+  fi
+
+  if ! verilator --binary --timing --assert -Wall -j "$jobs" --timescale 1ns/1ps -Irtl/include \
+    --top-module "tb_$unit" -Mdir "$unit_build/obj" dv/unit/unit_lint.vlt "${sources[@]}" \
+    >"$unit_build/build.log" 2>&1; then
+    for test in "${tests[@]}"; do
+      result "$test" FAIL "build failed, see $unit_build/build.log"
+    done
+    continue
+  fi
+
+  for test in "${tests[@]}"; do
+    log=$unit_build/$test.log
+    if "$unit_build/obj/Vtb_$unit" +case="$unit_build/cases/$test.case" +seed="$seed" >"$log" 2>&1 \
+      && grep -q "^tb_$unit: PASS" "$log"; then
+      result "$test" PASS ""
+    else
+      result "$test" FAIL "see $log"
+      grep -m 5 "ERROR\|FAIL\|Assertion\|%Error" "$log" | sed 's/^/unit:   /'
+    fi
+  done
+done
+
+# -----------------------------------------------------------------------------
+# RAM wrapper testbench
+# -----------------------------------------------------------------------------
+if [ -f dv/unit/run_ram_tb.sh ]; then
+  mkdir -p "$build"
+  if FU_BUILD_DIR=$build_root bash dv/unit/run_ram_tb.sh >"$build/ram.log" 2>&1; then
+    result ram_wrappers PASS ""
+  else
+    result ram_wrappers FAIL "see $build/ram.log"
+  fi
+else
+  result ram_wrappers FAIL "dv/unit/run_ram_tb.sh is missing"
+fi
+
+echo "unit: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]
