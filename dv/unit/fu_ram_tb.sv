@@ -28,7 +28,7 @@ module fu_ram_tb;
     int row[FIELDS];
     case (index)
       //             depth  width addr  1r1w macro  1p macro
-       0:      row = '{  64,    10,  6,   0,   0,   64,  20};
+       0:      row = '{  64,    10,  6,  64,  64,   64,  20};
        1:      row = '{  64,    51,  6,  64,  64,   64,  28};
        2:      row = '{  64,    38,  6,  64,  64,   64,  20};
        3:      row = '{  32,    46,  5,  32,  46,   32,  46};

@@ -1,0 +1,29 @@
+// =============================================================================
+// fakeram7_64x256.v
+// Simulation model of the fakeram7_64x256 macro
+// =============================================================================
+// Behavioural model for simulation only. Synthesis reads the Liberty view.
+
+module fakeram7_64x256 (
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [  5:0] addr_in,
+    input  wire [255:0] wd_in,
+    output wire [255:0] rd_out
+);
+
+  fu_asap7_sram_model #(
+      .DEPTH        (64),
+      .WIDTH        (256),
+      .ADDRESS_WIDTH(6)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

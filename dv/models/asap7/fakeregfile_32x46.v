@@ -1,0 +1,35 @@
+// =============================================================================
+// fakeregfile_32x46.v
+// Simulation model of the fakeregfile_32x46 macro
+// =============================================================================
+// Behavioural model for simulation only. Synthesis reads the Liberty view.
+
+module fakeregfile_32x46 (
+    input  wire        rclk,
+    input  wire        ren_in,
+    input  wire [ 4:0] raddr_in,
+    output wire [45:0] rdata_out,
+    input  wire        wclk,
+    input  wire        wen_in,
+    input  wire [ 4:0] waddr_in,
+    input  wire [45:0] wdata_in,
+    input  wire [45:0] wmask_in
+);
+
+  fu_asap7_regfile_model #(
+      .DEPTH        (32),
+      .WIDTH        (46),
+      .ADDRESS_WIDTH(5)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
+
+endmodule

@@ -1,0 +1,187 @@
+// =============================================================================
+// fu_ram_1r1w.v
+// One-read one-write RAM wrapper
+// =============================================================================
+
+module fu_ram_1r1w #(
+    parameter DEPTH         = 32,
+    parameter WIDTH         = 32,
+    parameter ADDRESS_WIDTH = 5
+) (
+    input  wire                     clk,
+    input  wire                     write_enable,
+    input  wire [ADDRESS_WIDTH-1:0] write_address,
+    input  wire [        WIDTH-1:0] write_data,
+    input  wire                     read_enable,
+    input  wire [ADDRESS_WIDTH-1:0] read_address,
+    output wire [        WIDTH-1:0] read_data
+);
+
+  // ---------------------------------------------------------------------------
+  // Macro selection
+  // ---------------------------------------------------------------------------
+  // Areas are in units of 0.01 um2 and macro sizes in units of 10 nm. A macro
+  // footprint is its LEF size plus the 2 um placement halo of the layout flow
+  // on every side. The flop figure is the area per bit of a 64x10 array as
+  // syn/synth.sh maps it to ASAP7 cells.
+  localparam FLOP_BIT_AREA = 76;
+  localparam FLOP_MAXIMUM_BITS = 4096;
+  localparam MACRO_ADVANTAGE = 1;
+  localparam MACRO_HALO = 200;
+  localparam MACRO_COUNT = 3;
+  localparam LARGEST_COST = 32'h7fff_ffff;
+
+  function integer ceiling_log2;
+    input integer value;
+    integer remainder;
+    begin
+      ceiling_log2 = 0;
+      for (remainder = value - 1; remainder > 0; remainder = remainder / 2) begin
+        ceiling_log2 = ceiling_log2 + 1;
+      end
+    end
+  endfunction
+
+  function integer macro_depth;
+    input integer index;
+    begin
+      case (index)
+        1:       macro_depth = 32;
+        2:       macro_depth = 64;
+        3:       macro_depth = 128;
+        default: macro_depth = 0;
+      endcase
+    end
+  endfunction
+
+  function integer macro_width;
+    input integer index;
+    begin
+      case (index)
+        1:       macro_width = 46;
+        2:       macro_width = 64;
+        3:       macro_width = 64;
+        default: macro_width = 0;
+      endcase
+    end
+  endfunction
+
+  function integer macro_footprint;
+    input integer index;
+    integer size_x;
+    integer size_y;
+    begin
+      case (index)
+        1: begin
+          size_x = 608;
+          size_y = 1680;
+        end
+        2: begin
+          size_x = 836;
+          size_y = 2800;
+        end
+        default: begin
+          size_x = 836;
+          size_y = 3360;
+        end
+      endcase
+      macro_footprint = (size_x + 2 * MACRO_HALO) * (size_y + 2 * MACRO_HALO) / 100;
+    end
+  endfunction
+
+  // Below the synthesis limit a macro is taken when its footprint with halo is
+  // smaller than the flops it replaces.
+  function integer macro_choice;
+    input integer depth;
+    input integer width;
+    integer index;
+    integer tiles;
+    integer cost;
+    integer best_cost;
+    begin
+      macro_choice = 0;
+      if (depth * width > FLOP_MAXIMUM_BITS) best_cost = LARGEST_COST;
+      else best_cost = depth * width * FLOP_BIT_AREA / MACRO_ADVANTAGE + 1;
+      for (index = 1; index <= MACRO_COUNT; index = index + 1) begin
+        tiles = ((depth + macro_depth(index) - 1) / macro_depth(index)) *
+            ((width + macro_width(index) - 1) / macro_width(index));
+        cost = tiles * macro_footprint(index) + width * FLOP_BIT_AREA;
+        if (cost < best_cost) begin
+          best_cost    = cost;
+          macro_choice = index;
+        end
+      end
+    end
+  endfunction
+
+`ifdef FU_ASAP7_MACROS
+  localparam MACRO_INDEX = macro_choice(DEPTH, WIDTH);
+`else
+  localparam MACRO_INDEX = 0;
+`endif
+
+  // The macro build uses the macro shape and the flop build the index width.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam MACRO_DEPTH = macro_depth(MACRO_INDEX);
+  localparam MACRO_WIDTH = macro_width(MACRO_INDEX);
+  localparam INDEX_WIDTH = (DEPTH > 1) ? ceiling_log2(DEPTH) : 1;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------
+  generate
+    if (MACRO_INDEX != 0) begin : g_macro
+      fu_ram_1r1w_asap7 #(
+          .DEPTH        (DEPTH),
+          .WIDTH        (WIDTH),
+          .ADDRESS_WIDTH(ADDRESS_WIDTH),
+          .MACRO_DEPTH  (MACRO_DEPTH),
+          .MACRO_WIDTH  (MACRO_WIDTH)
+      ) u_asap7 (
+          .clk          (clk),
+          .write_enable (write_enable),
+          .write_address(write_address),
+          .write_data   (write_data),
+          .read_enable  (read_enable),
+          .read_address (read_address),
+          .read_data    (read_data)
+      );
+    end else begin : g_flops
+      reg  [      WIDTH-1:0] ram_array       [0:DEPTH-1];
+      reg  [      WIDTH-1:0] ram_read_data_q;
+      wire [INDEX_WIDTH-1:0] ram_write_index;
+      wire [INDEX_WIDTH-1:0] ram_read_index;
+
+      if (ADDRESS_WIDTH > INDEX_WIDTH) begin : g_index_truncate
+        // Address bits above the array size are zero for every legal address.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire ram_index_unused = |{
+          write_address[ADDRESS_WIDTH-1:INDEX_WIDTH], read_address[ADDRESS_WIDTH-1:INDEX_WIDTH]
+        };
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign ram_write_index = write_address[INDEX_WIDTH-1:0];
+        assign ram_read_index  = read_address[INDEX_WIDTH-1:0];
+      end else begin : g_index_direct
+        assign ram_write_index = write_address;
+        assign ram_read_index  = read_address;
+      end
+
+      always @(posedge clk) begin
+        if (write_enable) begin
+          ram_array[ram_write_index] <= write_data;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (read_enable) begin
+          ram_read_data_q <= ram_array[ram_read_index];
+        end
+      end
+
+      assign read_data = ram_read_data_q;
+    end
+  endgenerate
+
+endmodule
