@@ -79,12 +79,23 @@ module fu_esum #(
   localparam DONE_DELAY = ESUM_DONE_OFFSET - LINK_START_OFFSET;
   localparam SCAN_LAST = SCAN_DELAY + NEUTRALS - 1;
 
-  localparam [PHASE_WIDTH-1:0] HANDOVER_COUNT = SCAN_DELAY - 1;
-  localparam [PHASE_WIDTH-1:0] SCAN_FIRST_COUNT = SCAN_DELAY;
-  localparam [PHASE_WIDTH-1:0] SCAN_LAST_COUNT = SCAN_LAST;
-  localparam [PHASE_WIDTH-1:0] FINISH_COUNT = DONE_DELAY - 1;
-  localparam [PHASE_WIDTH-1:0] DONE_COUNT = DONE_DELAY;
-  localparam [PHASE_WIDTH-1:0] TRACK_WINDOW = TRACKS;
+  // Sizes a schedule count; the counts are far below the phase range.
+  function [PHASE_WIDTH-1:0] phase_count;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input integer value;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      phase_count = value[PHASE_WIDTH-1:0];
+    end
+  endfunction
+
+  localparam [PHASE_WIDTH-1:0] HANDOVER_COUNT = phase_count(SCAN_DELAY - 1);
+  localparam [PHASE_WIDTH-1:0] SCAN_FIRST_COUNT = phase_count(SCAN_DELAY);
+  localparam [PHASE_WIDTH-1:0] SCAN_LAST_COUNT = phase_count(SCAN_LAST);
+  localparam [PHASE_WIDTH-1:0] FINISH_COUNT = phase_count(DONE_DELAY - 1);
+  localparam [PHASE_WIDTH-1:0] DONE_COUNT = phase_count(DONE_DELAY);
+  localparam [PHASE_WIDTH-1:0] TRACK_WINDOW = phase_count(TRACKS);
+  localparam [PHASE_WIDTH-1:0] LAST_HADRONIC = phase_count(HADRONIC - 1);
 
   // ---------------------------------------------------------------------------
   // Accumulate phase
@@ -181,7 +192,7 @@ module fu_esum #(
   wire [HADRONIC_COUNT_WIDTH-1:0] hadronic_count = scan_descriptor[DESC_HADRONIC_COUNT_LSB+:HADRONIC_COUNT_WIDTH];
   wire [EM_COUNT_WIDTH-1:0] em_count = scan_descriptor[DESC_EM_COUNT_LSB+:EM_COUNT_WIDTH];
   wire scan_finish = scan_active & (scan_count == FINISH_COUNT);
-  wire last_hadronic = (scan_local == HADRONIC - 1);
+  wire last_hadronic = ({1'b0, scan_local} == LAST_HADRONIC);
 
   assign scan_read_x0    = scan_active & (scan_count >= SCAN_FIRST_COUNT) & (scan_count <= SCAN_LAST_COUNT);
   assign scan_cluster_x0 = scan_cluster;

@@ -29,6 +29,7 @@ module fu_esum_accumulate #(
 
   localparam EM_BASE = 20;
   localparam CLUSTERS = EM_BASE + EM;
+  localparam TOUCH_INDEX_WIDTH = $clog2(CLUSTERS);
   localparam BANKS = 2;
   localparam [CALIBRATED_WIDTH-1:0] SUM_FULL_SCALE = {CALIBRATED_WIDTH{1'b1}};
 
@@ -68,7 +69,7 @@ module fu_esum_accumulate #(
       valid_m      <= accumulate_valid_r;
       forward_w_m  <= hit_m_r;
       forward_w2_m <= hit_w_r;
-      touched_m    <= touched[accumulate_bank_r][accumulate_cluster_r];
+      touched_m    <= touched[accumulate_bank_r][accumulate_cluster_r[TOUCH_INDEX_WIDTH-1:0]];
     end
   end
 
@@ -119,7 +120,7 @@ module fu_esum_accumulate #(
         end else if (accumulate_clear && (accumulate_clear_bank == bank)) begin
           touched[bank] <= {CLUSTERS{1'b0}};
         end else if (valid_w && (bank_w == bank)) begin
-          touched[bank][cluster_w] <= 1'b1;
+          touched[bank][cluster_w[TOUCH_INDEX_WIDTH-1:0]] <= 1'b1;
         end
       end
     end
@@ -138,7 +139,7 @@ module fu_esum_accumulate #(
       scan_touched_q <= 1'b0;
     end else if (scan_read_enable) begin
       scan_bank_q    <= scan_read_bank;
-      scan_touched_q <= touched[scan_read_bank][scan_read_address];
+      scan_touched_q <= touched[scan_read_bank][scan_read_address[TOUCH_INDEX_WIDTH-1:0]];
     end
   end
 

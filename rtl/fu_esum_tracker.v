@@ -41,46 +41,55 @@ module fu_esum_tracker #(
   // A new neutral always has the highest position so far, so it ranks below
   // an entry of the same ownership and equal pT.
   reg     [              DEPTH-1:0] below;
-  integer                           slot;
+  integer                           rank_slot;
+  integer                           valid_slot;
+  integer                           data_slot;
 
   always @(*) begin
-    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      below[slot] = ~entry_valid[slot]
-                  | (tracker_overlap & ~entry_overlap[slot])
-                  | ((tracker_overlap == entry_overlap[slot]) & (tracker_pt <= entry_pt[slot]));
+    for (rank_slot = 0; rank_slot < DEPTH; rank_slot = rank_slot + 1) begin
+      below[rank_slot] = ~entry_valid[rank_slot]
+                  | (tracker_overlap & ~entry_overlap[rank_slot])
+                  | ((tracker_overlap == entry_overlap[rank_slot]) & (tracker_pt <= entry_pt[rank_slot]));
     end
   end
 
   // ---------------------------------------------------------------------------
   // Shift insert
   // ---------------------------------------------------------------------------
+  reg [DEPTH-1:0] inserted_valid;
+
+  always @(*) begin
+    inserted_valid = entry_valid;
+    for (valid_slot = 0; valid_slot < DEPTH; valid_slot = valid_slot + 1) begin
+      if (below[valid_slot] && ((valid_slot == 0) || !below[valid_slot-1])) begin
+        inserted_valid[valid_slot] = 1'b1;
+      end else if (below[valid_slot]) begin
+        inserted_valid[valid_slot] = entry_valid[valid_slot-1];
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid <= {DEPTH{1'b0}};
     end else if (tracker_clear) begin
       entry_valid <= {DEPTH{1'b0}};
     end else if (tracker_insert) begin
-      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-        if (below[slot] && ((slot == 0) || !below[slot-1])) begin
-          entry_valid[slot] <= 1'b1;
-        end else if (below[slot]) begin
-          entry_valid[slot] <= entry_valid[slot-1];
-        end
-      end
+      entry_valid <= inserted_valid;
     end
   end
 
   always @(posedge clk) begin
     if (tracker_insert) begin
-      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-        if (below[slot] && ((slot == 0) || !below[slot-1])) begin
-          entry_overlap[slot]  <= tracker_overlap;
-          entry_pt[slot]       <= tracker_pt;
-          entry_position[slot] <= tracker_position;
-        end else if (below[slot]) begin
-          entry_overlap[slot]  <= entry_overlap[slot-1];
-          entry_pt[slot]       <= entry_pt[slot-1];
-          entry_position[slot] <= entry_position[slot-1];
+      for (data_slot = 0; data_slot < DEPTH; data_slot = data_slot + 1) begin
+        if (below[data_slot] && ((data_slot == 0) || !below[data_slot-1])) begin
+          entry_overlap[data_slot]  <= tracker_overlap;
+          entry_pt[data_slot]       <= tracker_pt;
+          entry_position[data_slot] <= tracker_position;
+        end else if (below[data_slot]) begin
+          entry_overlap[data_slot]  <= entry_overlap[data_slot-1];
+          entry_pt[data_slot]       <= entry_pt[data_slot-1];
+          entry_position[data_slot] <= entry_position[data_slot-1];
         end
       end
     end
@@ -101,6 +110,7 @@ module fu_esum_tracker #(
   reg [NEUTRALS-1:0] keep_removed;
   reg [NEUTRALS-1:0] reference_removed;
   integer position;
+  integer mask_slot;
 
   always @(*) begin
     listed            = {NEUTRALS{1'b0}};
@@ -108,12 +118,12 @@ module fu_esum_tracker #(
     reference_removed = {NEUTRALS{1'b0}};
     for (position = 0; position < NEUTRALS; position = position + 1) begin
       listed[position] = (position < tracker_count);
-      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-        if (entry_valid[slot] && (entry_position[slot] == position[CLUSTER_INDEX_WIDTH-1:0])) begin
-          if (slot < keep_drops) begin
+      for (mask_slot = 0; mask_slot < DEPTH; mask_slot = mask_slot + 1) begin
+        if (entry_valid[mask_slot] && (entry_position[mask_slot] == position[CLUSTER_INDEX_WIDTH-1:0])) begin
+          if (mask_slot < keep_drops) begin
             keep_removed[position] = 1'b1;
           end
-          if (slot < reference_drops) begin
+          if (mask_slot < reference_drops) begin
             reference_removed[position] = 1'b1;
           end
         end

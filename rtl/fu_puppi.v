@@ -153,13 +153,6 @@ module fu_puppi #(
     end
   endfunction
 
-  function automatic [NEUTRALS-1:0] without_lowest;
-    input [NEUTRALS-1:0] mask;
-    begin
-      without_lowest = mask & (mask - {{(NEUTRALS - 1) {1'b0}}, 1'b1});
-    end
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Start delay
   // ---------------------------------------------------------------------------
@@ -279,7 +272,7 @@ module fu_puppi #(
   wire load_request = front_active & (front_slot < UNIT_SLOTS);
   wire keep_found = |keep_mask;
   wire [CLUSTER_INDEX_WIDTH-1:0] keep_position = lowest_position(keep_mask);
-  wire [NEUTRALS-1:0] keep_remaining = without_lowest(keep_mask);
+  wire [NEUTRALS-1:0] keep_remaining = keep_mask & (keep_mask - {{(NEUTRALS - 1) {1'b0}}, 1'b1});
 
   reg load_valid_r1;
   reg load_found_r1;
@@ -357,7 +350,8 @@ module fu_puppi #(
   reg [NEUTRALS-1:0] reference_mask;
   wire reference_found = |reference_mask;
   wire [CLUSTER_INDEX_WIDTH-1:0] reference_position = lowest_position(reference_mask);
-  wire [NEUTRALS-1:0] reference_remaining = without_lowest(reference_mask);
+  wire [NEUTRALS-1:0] reference_remaining = reference_mask
+                                          & (reference_mask - {{(NEUTRALS - 1) {1'b0}}, 1'b1});
   wire track_slot_valid = (front_slot < TRACK_SLOTS) & ({1'b0, front_slot} < front_reference_count);
   wire reference_request = front_forward ? reference_found : track_slot_valid;
 

@@ -56,9 +56,19 @@ module fu_pv #(
   localparam REFERENCE_BANKS = 3;
   localparam PAYLOAD_BANKS = 4;
 
-  localparam [PHASE_WIDTH-1:0] TRACK_WINDOW = TRACKS;
-  localparam [PHASE_WIDTH-1:0] KEY_FIRST_COUNT = KEY_DELAY - 1;
-  localparam [PHASE_WIDTH-1:0] FINISH_COUNT = DONE_DELAY - 1;
+  // Sizes a schedule count; the counts are far below the phase range.
+  function [PHASE_WIDTH-1:0] phase_count;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input integer value;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      phase_count = value[PHASE_WIDTH-1:0];
+    end
+  endfunction
+
+  localparam [PHASE_WIDTH-1:0] TRACK_WINDOW = phase_count(TRACKS);
+  localparam [PHASE_WIDTH-1:0] KEY_FIRST_COUNT = phase_count(KEY_DELAY - 1);
+  localparam [PHASE_WIDTH-1:0] FINISH_COUNT = phase_count(DONE_DELAY - 1);
 
   // ---------------------------------------------------------------------------
   // Chosen vertex

@@ -50,6 +50,18 @@ module fu_sort #(
   localparam SORT_STAGES = 10;
   localparam STAGE_WIDTH = 4;
   localparam PHASE_WIDTH = 7;
+
+  // Sizes a schedule count; the counts are far below the phase range.
+  function [PHASE_WIDTH-1:0] phase_count;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input integer value;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      phase_count = value[PHASE_WIDTH-1:0];
+    end
+  endfunction
+
+  localparam [PHASE_WIDTH-1:0] TRACK_SLOTS = phase_count(TRACKS);
   localparam TOTAL_WIDTH = INDEX_WIDTH + 1;
   localparam CHARGED_SLOTS = 2 * BLOCK_SIZE;
   localparam CHARGED_ENTRY_WIDTH = 5;
@@ -115,7 +127,7 @@ module fu_sort #(
   // ---------------------------------------------------------------------------
   // Charged key intake
   // ---------------------------------------------------------------------------
-  wire charged_key_taken = pv_key_valid & (charged_phase < TRACKS);
+  wire charged_key_taken = pv_key_valid & (charged_phase < TRACK_SLOTS);
   wire [KEY_WIDTH-1:0] charged_key = charged_key_taken ? {1'b1, pv_key_pt, ~pv_key_index}
                                                        : {KEY_WIDTH{1'b0}};
 

@@ -60,7 +60,6 @@ module fu_top #(
   `include "fu_csr_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam LANES = (HADRONIC > EM + MUONS) ? HADRONIC : EM + MUONS;
   localparam LANE_BUS_WIDTH = (HADRONIC + EM + MUONS) * LANE_RECORD_WIDTH;
   localparam NEUTRALS = HADRONIC + EM;
 
