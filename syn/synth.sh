@@ -1,0 +1,85 @@
+#!/usr/bin/env bash
+# =============================================================================
+# synth.sh
+# Synthesis and slow-corner timing of the full design
+# =============================================================================
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+export FU_SYNTH_TOP=${FU_SYNTH_TOP:-fu_top}
+export FU_SYNTH_FILELIST=${FU_SYNTH_FILELIST:-rtl/fu.f}
+export FU_SYNTH_INCLUDE=${FU_SYNTH_INCLUDE:-rtl/include}
+out=${1:-${FU_SYNTH_OUT:-$root/build/synth}}
+mkdir -p "$out"
+FU_SYNTH_OUT=$(cd "$out" && pwd)
+export FU_SYNTH_OUT
+export FU_SYNTH_SDC=${FU_SYNTH_SDC:-$root/syn/fu_top.sdc}
+export FU_SYNTH_PERIOD=${FU_SYNTH_PERIOD:-2353}
+export FU_SYNTH_SLANG_ARGS=${FU_SYNTH_SLANG_ARGS:-}
+
+fail() {
+  echo "synth: $*" >&2
+  exit 1
+}
+
+for tool in yosys sta python3; do
+  command -v "$tool" >/dev/null || fail "$tool not found"
+done
+[ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+[ -d "$lib_dir" ] || fail "ASAP7 libraries not found in $lib_dir"
+
+cd "$root"
+[ -f "$FU_SYNTH_FILELIST" ] || fail "file list $FU_SYNTH_FILELIST not found"
+
+# The macro tiling modules join the list unless it names them already.
+export FU_SYNTH_EXTRA=""
+for file in rtl/asap7/fu_ram_1r1w_asap7.v rtl/asap7/fu_ram_1p_asap7.v; do
+  grep -q "$(basename "$file")" "$FU_SYNTH_FILELIST" || FU_SYNTH_EXTRA="$FU_SYNTH_EXTRA $root/$file"
+done
+rm -f "$FU_SYNTH_OUT"/{report.txt,timing.txt,stat.json,sta.log,"$FU_SYNTH_TOP".v}
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+start=$(date +%s)
+if ! yosys -q -l "$FU_SYNTH_OUT/yosys.log" -c "$root/syn/synth.tcl" >/dev/null; then
+  grep -m 3 -E "^ERROR|error:" "$FU_SYNTH_OUT/yosys.log" >&2 || true
+  fail "yosys failed, see $FU_SYNTH_OUT/yosys.log"
+fi
+synth_seconds=$(($(date +%s) - start))
+
+macros=()
+for lib in "$lib_dir"/fakeram*.lib "$lib_dir"/fakeregfile*.lib; do
+  macros+=(--macro "$(basename "$lib" .lib)")
+done
+report_status=0
+python3 "$root/syn/synth_report.py" --stat "$FU_SYNTH_OUT/stat.json" --top "$FU_SYNTH_TOP" \
+  --seq-lib "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "${macros[@]}" \
+  --out "$FU_SYNTH_OUT/report.txt" >/dev/null || report_status=$?
+[ -s "$FU_SYNTH_OUT/report.txt" ] || fail "no report written"
+
+# -----------------------------------------------------------------------------
+# Timing
+# -----------------------------------------------------------------------------
+start=$(date +%s)
+sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$FU_SYNTH_OUT/sta.log" 2>&1 ||
+  fail "sta failed, see $FU_SYNTH_OUT/sta.log"
+[ -s "$FU_SYNTH_OUT/timing.txt" ] || fail "no timing report, see $FU_SYNTH_OUT/sta.log"
+sta_seconds=$(($(date +%s) - start))
+
+slack=$(awk '$1 == "worst_setup_slack_ps" { print $2 }' "$FU_SYNTH_OUT/timing.txt")
+[ -n "$slack" ] || fail "no setup slack in $FU_SYNTH_OUT/timing.txt"
+timing_result=PASS
+awk -v slack="$slack" 'BEGIN { exit !(slack < 0) }' && timing_result=FAIL
+
+{
+  printf '%-16s %9s %2s %9s %s\n' setup_slack_ps "$slack" ">=" 0 "$timing_result"
+  echo ""
+  echo "yosys_warnings $(grep -c -E '^Warning|: warning:' "$FU_SYNTH_OUT/yosys.log" || true)"
+  echo "synthesis_seconds $synth_seconds"
+  echo "timing_seconds $sta_seconds"
+} >>"$FU_SYNTH_OUT/report.txt"
+cat "$FU_SYNTH_OUT/report.txt"
+
+[ "$report_status" -eq 0 ] && [ "$timing_result" = PASS ] || exit 1
