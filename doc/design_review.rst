@@ -1,0 +1,120 @@
+=========================
+Fusilier-PF design review
+=========================
+
+.. sectnum::
+
+Findings
+========
+
+The plan was reviewed before design work by reviewers who had no part in it. Each finding below names the failing case, its severity, the fix now in the design, and the test or run that covers it. Test names are those of ``dv/tests/tests.list`` and run under ``make test``.
+
+.. list-table:: Findings of the plan review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - 1
+     - The charged sort keys of event k live from about C+45 to the merge near C+250, so events k+1 to k+3 overwrite them when only two key banks exist. Every event at the full rate comes out wrong.
+     - critical
+     - Charged blocks are sorted and merged on arrival into one ordered list in a four-bank key store.
+     - back_to_back_full
+   * - 2
+     - fu_pv needs event k's vertex z near C+40, while the next event's vertex frame can arrive from C+1 and no store kept it. Charged candidates are classified against the wrong vertex.
+     - critical
+     - The vertex positions and valid bits travel in the event descriptor.
+     - back_to_back_full, random_mix
+   * - 3
+     - Hadronic and EM words arrive in the same cycle and one shared cluster store, a one-write macro, gets two writes. A cluster is lost in normal barrel traffic.
+     - critical
+     - Separate hadronic and EM cluster stores.
+     - calo_aligned
+   * - 4
+     - A link skips one event. Under a rule that waits for matching IDs no event ever closes again. A reset released in mid-frame reaches the same state.
+     - critical
+     - One pending frame per link, replaced by a newer header, and pending frames older than the newest ID are discarded at once.
+     - silent_track, silent_hadronic, silent_em, silent_muon, silent_vertex, reset_mid_traffic, reset_near_close
+   * - 5
+     - An endcap track links to a merged cluster with the EM flag, but the flag lived only in fu_esum's store, read after fu_pv typed the candidate. The electron is emitted as a charged hadron.
+     - major
+     - Lanes hold the EM flag and per-track results carry an EM-linked bit.
+     - endcap_full
+   * - 6
+     - In endcap mode the EM link carries clusters, or in forward mode the track link carries tracks, and only fu_link masked them. They reached the sums and the output.
+     - major
+     - fu_in zeroes the object counts of the links the mode does not use, so every unit ignores them.
+     - endcap_full, forward_full, mode_switch_all_orders
+   * - 7
+     - Forward references come from the neutral list, which held no pT squared. No forward weight could be computed.
+     - major
+     - fu_puppi squares every reference on its input with one shared squarer.
+     - forward_full, make accuracy (forward samples against the NumPy float model)
+   * - 8
+     - The sink holds tready low for 400 cycles with SLACK 63, and header-only events wait for their deadlines while later events arrive. Three output slots overflow.
+     - major
+     - Four output slots, candidates in one 128 x 64 RAM and headers in flops.
+     - sink_stall_mix, sink_stall_forever
+   * - 9
+     - A barrel event with 35 residuals. An index-ordered cap of 32 dropped the last EM clusters, one a hard photon, while overlap neutrals that are never emitted kept their slots.
+     - major
+     - All 35 are listed. A five-entry tracker ranks overlap lowest, then by pT, then by position, and the lowest beyond 32 are discarded and flagged.
+     - saturated
+   * - 10
+     - After reset no close had latched a bank, and writes to the active bank were refused, so the tables could never be programmed before enable.
+     - major
+     - While disabled and empty both banks are writable and a swap is immediate.
+     - every top-level test programs both banks before enable
+   * - 11
+     - A track frame loses its tlast and the next header is read as a track, so event k is emitted with event k+1's tracks and no flag.
+     - major
+     - Bit 63 marks header words, and a header inside an open frame is a framing error.
+     - lost_tlast_track, lost_tlast_hadronic, lost_tlast_em, lost_tlast_muon, lost_tlast_vertex
+   * - 12
+     - An APB read of a table in the active bank competes with fu_esum or fu_puppi for the table's one read port.
+     - minor
+     - Table reads of a busy bank return PSLVERR.
+     - apb_busy_banks, apb_retire_edge, and an assertion in fu_csr_checker
+   * - 13
+     - Barrel linking needs 30 x 39 = 1,170 pairs per event, and ten comparators give 630 pair slots in 63 cycles.
+     - major
+     - Twenty dR2 lanes in two passes of 30 tracks, 1,200 pair slots.
+     - back_to_back_full, make synth
+
+Second review
+=============
+
+A second reading of the plan against the requirements found the cases below. Each held for the plan as written.
+
+.. list-table:: Findings of the second review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - 14
+     - Links run while the block is disabled. Setting enable after part of an event arrived closes that event with mixed geometry, or closes a pending event late, so the next legal event is discarded as early.
+     - major
+     - Setting enable discards every open and pending frame, and each link waits for its next header. The 63-cycle spacing counts across the disabled period, so a pending event can no longer close late and push the next one out.
+     - enable_mid_frame
+   * - 15
+     - Up to 30 tracks of 65,535 can link to one cluster, and an 18-bit sum that wraps turns five saturated tracks into a false neutral of 13,111 LSB.
+     - major
+     - The cluster track sum saturates at 262,143.
+     - cluster_sum_saturate
+   * - 16
+     - A stall longer than SLACK delays a committed event, and the next event is still presented within its slack, so no error is set although the sink held the link four times longer than allowed.
+     - major
+     - OUTPUT_STALL is set when one event is held more than SLACK cycles in total, whether or not a later event is dropped.
+     - sink_stall_before_gap, sink_slack_edges
+   * - 17
+     - The first neutral block of event k is written near C+175 and read until the merge near C+270, so the next event's first block overwrites it when only one bank exists.
+     - major
+     - The neutral block keys have two banks selected per event, and a bound assertion checks that no bank is written before its merge has ended.
+     - back_to_back_full with fu_sort_checker
