@@ -190,8 +190,10 @@ def local_phi(raw, offset):
 
 
 def raw_phi(local, offset):
-    for raw in range(-511, 512):
-        if local_phi(raw, offset) == local:
+    # Every raw value that maps to local is congruent to local - offset modulo 1440
+    for turn in range(-2, 3):
+        raw = local - offset + 1440 * turn
+        if -511 <= raw <= 511 and local_phi(raw, offset) == local:
             return raw
     raise ValueError(f"local phi {local} unreachable with offset {offset}")
 

@@ -1,0 +1,364 @@
+=========================
+Fusilier-PF test plan
+=========================
+
+.. sectnum::
+
+Verification design
+===================
+
+Every top-level test drives ``fu_top`` from the SystemVerilog testbench in ``dv/tb``. Behavioral models of the track-finder, calorimeter and vertex links play one scenario file each, an APB host programs both configuration banks and issues the test's register accesses, and a sink model applies the test's tready profile. The scenario file is written by ``dv/tests/gen_cases.py`` from a test definition in ``dv/tests/cases`` and the recipe that it names, so a test is fixed by its recipe and seed.
+
+The testbench writes a log of every input word, APB transfer, reset edge, tready change, output word and irq change. The checker ``dv/model/fu_check.py`` replays that log through the bit-exact transaction-level model and compares every output word, every APB read and the irq level with the model. The model is written from the interface datasheet alone. A test passes when every event and transfer matches and the model saw the number of closes that the test expects.
+
+Bound SystemVerilog checkers in ``dv/checkers`` carry the handshake, FIFO and schedule assertions of every unit, and they run in every test. The hardest units (linker, PUPPI and sorter) also have unit testbenches whose expected values come from the same model, and the RAM wrappers have a random testbench against behavioral references.
+
+Suites and make targets
+=======================
+
+The suites below run from the Makefile. The coverage target is described in section 6.
+
+=================== ================================ ==================================================
+Target              Script                           Content
+=================== ================================ ==================================================
+test-model          ``dv/model/test_model.py``       Unit tests of the reference model
+test-unit           ``dv/unit/run_unit_tests.sh``    Linker, PUPPI, sorter and RAM wrapper testbenches
+test-top            ``dv/tests/run_suite.sh``        Every test of ``dv/tests/tests.list``
+accuracy            ``dv/accuracy``                  PUPPI weights against the NumPy float model
+coverage            ``dv/coverage/run_coverage.sh``  Line, branch and cover point coverage
+=================== ================================ ==================================================
+
+Top-level tests
+===============
+
+Normal operation
+----------------
+
+The tests below run events that keep the input contract, in barrel mode unless stated.
+
+.. list-table:: Normal operation tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it covers
+   * - back_to_back_full
+     - 48 events at full occupancy closing every 63 cycles. Banked stores, charged key banks and constant latency at the full rate.
+   * - calo_aligned
+     - Hadronic and EM words in the same cycles, with equal counts, so both cluster stores are written at once.
+   * - saturated
+     - 35 neutrals with hard overlap clusters and hard photons in the last EM slots, exactly 32 neutrals, 33 neutrals of equal pT, and every link over capacity. Neutral and candidate truncation and the rank order.
+   * - empty_events
+     - Empty frames on every link, alone and mixed with full ones, with and without a vertex word.
+   * - phi_wrap_edges
+     - Link offsets that wrap converted phi both ways in both banks, objects on the span and core edges, raw -512 fields and a bank swap between the two halves.
+   * - track_over_cluster
+     - Track pT above the cluster energy, sums at the resolution edge, a saturated track sum, muon-linked, pile-up and low-quality tracks on one cluster, and electrons.
+   * - puppi_dr_zero
+     - Neutrals exactly on their references, at chosen small distances, beyond the 127 clamp, and on a pile-up track.
+   * - equal_pt_ties
+     - Equal charged keys, equal neutral keys, ties between charged and neutral candidates past 32, and equal dR2 in cluster and muon linking.
+   * - random_mix
+     - 200 events of random occupancy and spacing with short random sink stalls and a few events without a vertex.
+
+Modes, banks and registers
+--------------------------
+
+The tests below exercise the three modes, the reserved mode, the configuration banks and the register map.
+
+.. list-table:: Mode, bank and register tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it covers
+   * - endcap_full
+     - Endcap events at full occupancy with decoy objects on the EM and muon links, EM-flagged merged clusters and tracks above cluster energy.
+   * - endcap_empty
+     - Endcap events whose used links are empty while unused links carry objects.
+   * - forward_full
+     - Forward events over the 32-neutral limit and over 30 references, with hard overlap neutrals and decoy tracks and muons.
+   * - forward_empty
+     - Forward events with empty calorimeter links.
+   * - mode3_header_only
+     - Reserved-mode events between normal events, giving header-only events with the MODE flag.
+   * - mode_switch_all_orders
+     - Back-to-back events through every ordered pair of modes, reserved mode included.
+   * - bank_swap_back_to_back
+     - Swap requests completing from 40 cycles before to 62 cycles after a close, STATUS and CONTROL reads, and writes to the bank left by the swap while it is busy and once it is idle.
+   * - bank_programming_idle
+     - A reset after configuration, then both banks programmed while disabled and empty, and an immediate swap.
+   * - apb_busy_banks
+     - Reads and writes of every register and table of both banks in traffic, with busy, idle and active banks, partial strobes, unmapped and misaligned addresses.
+   * - apb_retire_edge
+     - APB transfers completing on the edge at which an event retires and one edge later.
+   * - apb_first_cycle_after_reset
+     - APB transfers completing at the first edge after each reset, and a transfer under way when the reset is released.
+   * - regs_header
+     - The C register header compiled and run against the register map.
+
+Errors, contract violations and reset
+-------------------------------------
+
+The tests below break the input contract, stall the sink and reset the block in traffic.
+
+.. list-table:: Error, drop rule and reset tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it covers
+   * - capacity_track, capacity_hadronic, capacity_em, capacity_muon
+     - One link over its capacity, with out-of-range words around the limit, so CAPACITY and RANGE count only kept words.
+   * - capacity_vertex
+     - Second and third vertex words, in range and out of range.
+   * - range_fields
+     - Reserved bits, and eta, phi and z0 of -512 on every link, with offsets that map -512 into the span.
+   * - range_span
+     - Objects on and just past the eta and phi span edges.
+   * - silent_track, silent_hadronic, silent_em, silent_muon, silent_vertex
+     - One link skips an event, so pending frames with older IDs are discarded and FRAMING is flagged.
+   * - lost_tlast_track, lost_tlast_hadronic, lost_tlast_em, lost_tlast_muon, lost_tlast_vertex
+     - A frame without tlast followed by the next header on one link.
+   * - id_mismatch
+     - Event IDs that differ across the links.
+   * - header_while_pending
+     - New headers while a complete frame is pending, including a header in the cycle of the close.
+   * - close_spacing
+     - Closes fewer than 63 cycles after the previous accepted close, DISCARD and DISCARD_COUNT.
+   * - no_vertex
+     - No valid vertex in every mode, and the fallback to the other vertex.
+   * - puppi_saturate
+     - PUPPI sums at and past 16,777,215.
+   * - cluster_sum_saturate
+     - Cluster track sums at 262,143 with a gain above one.
+   * - sink_short_stalls
+     - Short random stalls that stay within SLACK.
+   * - sink_slack_edges, sink_slack_edges_0, sink_slack_edges_63
+     - Stalls of SLACK and SLACK + 1 cycles and the drop edge of the next event, at SLACK 10, 0 and 63.
+   * - sink_long_stalls
+     - Stalls longer than one event slot, drops and late presentation.
+   * - sink_stall_mix
+     - A 400-cycle stall with SLACK 63 over empty and full events, filling the four output slots.
+   * - sink_stall_forever
+     - tready held low until the drops field saturates at 255, then released.
+   * - sink_stall_before_gap
+     - A stall past SLACK on the last event before a gap, so OUTPUT_STALL is set without a drop.
+   * - enable_mid_frame
+     - The enable bit set while frames are open and pending.
+   * - reset_mid_traffic, reset_mid_traffic_seed2
+     - Resets mid-frame on each link while an earlier event is being emitted, and during APB transfers.
+   * - reset_near_close
+     - Resets at the close edge and in the cycles before the close is accepted.
+
+Coverage tests
+--------------
+
+The tests below were added for gaps that the coverage run found. They are listed in ``dv/tests/tests_coverage.list``, and ``dv/coverage/run_coverage.sh`` runs them with ``tests.list``.
+
+.. list-table:: Coverage tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it covers
+   * - puppi_reciprocal_sweep
+     - CONE at its 14-bit maximum and one neutral and reference pair in every reciprocal bucket that a dR2 can reach, 252 buckets in 9 events, with pairs on both sides of the cone edge. Reference pT is kept low, so the sums stay below saturation and the emitted weights spread over the sloped part of the logistic table instead of sitting at 255.
+   * - neutral_weight_zero
+     - WEIGHTED_PT_MIN of zero, so neutrals with a zero sum, or a log2 below LOGISTIC_BASE, are emitted with weight and key zero, alone and past 32 candidates.
+   * - both_banks_busy
+     - Swaps between back-to-back events, with STATUS reads while events of both banks are in flight, and refused table reads and register writes of the bank left by the swap.
+
+Unit testbenches
+================
+
+The unit testbenches below run under ``make test-unit``. Their cases come from generators that call the reference model.
+
+.. list-table:: Unit testbenches
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it covers
+   * - link_random, link_mixed, link_directed
+     - fu_link against the model's linking, with random and mixed occupancy and directed events at the cut edges, equal dR2 and muon contention, in every mode block of both banks.
+   * - puppi_random, puppi_mixed, puppi_directed
+     - fu_puppi weights against the model, with random logistic tables, sparse events and pairs at chosen dR2.
+   * - sort_random, sort_mixed, sort_directed
+     - fu_sort order and truncation against the model, with descriptors driven only in their strobe cycles.
+   * - ram_wrappers
+     - fu_ram_1r1w, fu_ram_1p and fu_reset_sync against behavioral references with random traffic.
+
+Cover points
+============
+
+Port cover points
+-----------------
+
+The cover points below are concurrent cover properties in ``dv/tb/fu_tb_cover.sv``. They watch only the ports of ``fu_top``, and ``dv/coverage/fu_tb_cover_bind.sv`` binds them into the testbench for the coverage build. The counts come from the merged coverage database. A sticky bit is seen through an APB read of STICKY, which every test makes at its end.
+
+.. list-table:: Port cover points
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Event
+     - Reached by
+   * - c_flag_capacity, c_flag_range, c_flag_framing, c_flag_mode, c_flag_discard, c_flag_no_vertex, c_flag_neutral_trunc, c_flag_candidate_trunc, c_flag_puppi_saturate
+     - An output header carrying the flag
+     - capacity_*, range_*, silent_*, mode3_header_only, close_spacing, no_vertex, saturated, equal_pt_ties, puppi_saturate
+   * - c_flag_several
+     - A header with two or more flags
+     - saturated, endcap_full
+   * - c_sticky_capacity to c_sticky_output_stall
+     - A STICKY read with the bit set, one point per bit
+     - the flag tests above, and sink_slack_edges for OUTPUT_DROP and OUTPUT_STALL
+   * - c_stall_without_drop
+     - A STICKY read with OUTPUT_STALL set and OUTPUT_DROP clear
+     - sink_stall_before_gap
+   * - c_irq_raised
+     - irq high
+     - every test that sets a sticky bit
+   * - c_mode_barrel, c_mode_endcap, c_mode_forward, c_mode_reserved
+     - A header of the mode
+     - endcap_full, forward_full, mode3_header_only
+   * - c_switch_barrel_endcap and the five other orders of the three modes
+     - Two consecutive headers with the two modes
+     - mode_switch_all_orders
+   * - c_switch_to_reserved, c_switch_from_reserved
+     - A reserved-mode header after or before another mode
+     - mode3_header_only, mode_switch_all_orders
+   * - c_bank_swap_0_to_1, c_bank_swap_1_to_0
+     - Two consecutive headers of different banks, a swap at a close
+     - bank_swap_back_to_back, phi_wrap_edges, both_banks_busy
+   * - c_swap_pending_seen
+     - A STATUS read with SWAP_PENDING set
+     - bank_swap_back_to_back
+   * - c_both_banks_busy
+     - A STATUS read with both BUSY bits set
+     - both_banks_busy
+   * - c_count_zero, c_count_zero_not_reserved, c_count_full
+     - A header with 0 candidates, in any mode and in a mode other than reserved, and with 32
+     - empty_events, saturated, back_to_back_full
+   * - c_equal_pt_tie, c_equal_pt_tie_charged_neutral
+     - Consecutive candidates of one event with equal pT, and the same with one charged and one neutral
+     - equal_pt_ties, back_to_back_full
+   * - c_type_charged_hadron, c_type_electron, c_type_muon, c_type_photon, c_type_neutral_hadron
+     - A candidate of the type
+     - back_to_back_full
+   * - c_neutral_weight_zero, c_neutral_weight_full
+     - A neutral candidate of weight 0 and of weight 255
+     - neutral_weight_zero, endcap_full
+   * - c_sink_stall, c_header_stalled
+     - out_tvalid high with out_tready low, and the same on a header
+     - random_mix, sink_*
+   * - c_late_presentation
+     - A header presented in the cycle after the previous event's last word, with no idle cycle
+     - sink_slack_edges, sink_long_stalls
+   * - c_drop_in_header, c_drops_saturated
+     - A header with a nonzero drops field, and with 255
+     - sink_slack_edges, sink_stall_forever
+   * - c_table_read_refused, c_table_read_done
+     - A table read refused with PSLVERR, and one completed
+     - apb_busy_banks, both_banks_busy
+   * - c_table_write_refused, c_table_write_partial_strobe
+     - A refused table write, and one refused for missing strobes
+     - apb_busy_banks, regs_header
+   * - c_bank_write_refused
+     - A refused bank register write
+     - bank_swap_back_to_back, apb_busy_banks
+   * - c_misaligned_access, c_control_partial_strobe, c_apb_wait_state
+     - PSLVERR on a misaligned address, a CONTROL write with partial strobes, and a table read wait state
+     - apb_busy_banks, phi_wrap_edges
+   * - c_reset_during_emission, c_reset_during_input
+     - rst_n asserted while out_tvalid was high, and while a link word was valid
+     - reset_mid_traffic, reset_near_close
+   * - c_apb_first_cycle_after_reset
+     - An APB transfer completing at edge R + 2 after a reset
+     - apb_first_cycle_after_reset, reset_mid_traffic
+
+Stimulus cover points
+---------------------
+
+Some cases of the plan are not visible at the ports, so ``dv/coverage/log_cover.py`` counts them. It replays each log through the reference model with counters around the model's functions. These points say which input situations the suite drove, and the checker's comparison of the outputs says that the block handled them.
+
+.. list-table:: Stimulus cover points
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Situation
+     - Reached by
+   * - phi_wrap_high, phi_wrap_low
+     - Converted phi at +720 or above, and below -720, wrapped
+     - phi_wrap_edges
+   * - overlap_object
+     - A kept object in the overlap margin
+     - most tests
+   * - link_dr2_zero, link_equal_dr2_tie
+     - A track on a cluster, and a track with two clusters at its minimum dR2
+     - equal_pt_ties, back_to_back_full
+   * - link_delta_clamped
+     - A linking dEta or dPhi beyond 127, clamped
+     - most tests
+   * - muon_contention
+     - Two muons taking one track
+     - equal_pt_ties, back_to_back_full
+   * - track_sum_over_raw, cluster_sum_saturated
+     - Linked track pT above the cluster's raw pT, and a track sum at 262,143
+     - track_over_cluster, cluster_sum_saturate
+   * - quality_cut_removed, vertex_fallback
+     - A track below QUALITY_MIN, and an invalid selected vertex with a valid other vertex
+     - back_to_back_full, no_vertex
+   * - puppi_dr2_zero, puppi_dr2_below_32
+     - A PUPPI pair inside the cone at dR2 0, and at dR2 1 to 31
+     - puppi_dr_zero
+   * - forward_reference_limit
+     - A forward event with more than 30 neutrals
+     - forward_full
+
+Code coverage
+=============
+
+Method
+------
+
+``dv/coverage/run_coverage.sh`` builds the testbench with Verilator ``--coverage-line --coverage-user`` and the cover point module bound in, runs every test of ``tests.list`` and ``tests_coverage.list`` with its own coverage file, merges the files with ``verilator_coverage --write`` and annotates the sources with ``verilator_coverage --annotate-min 1``. ``dv/coverage/coverage_report.py`` then counts the files of ``rtl/fu.f`` only. Testbench and checker files are never counted.
+
+A line counts when the annotation gives it a hit count, which Verilator does for every line inside an instrumented statement block, branch arm or case item. It is covered when at least one point attached to it was hit. A branch arm is every Verilator point that is not a plain block. These are the if and else arms, the arms of every ?: operator, every case item and the elsif arms. An arm is identified by file, line, column and kind, its counts are summed over all instances of the module, and it is covered when the sum is above zero. Continuous assignments without a ?: carry no point, so ``fu_top.v``, ``fu_ram_1p.v`` and ``fu_csr_mode_fields.v`` have none.
+
+The target fails below 90 % of lines or branches, when a test fails, when a cover point of section 5 is never hit, when the coverage data or annotation of a file is missing or stale, and when an exclusion does not match its RTL line.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` removes code that no test can reach, each entry with its reason. Each entry names a line by its text, so it follows the RTL when lines move and fails when the text changes. The classes of exclusion are listed below.
+
+================================ ========================================================================
+Class                            Reason
+================================ ========================================================================
+Constant functions               Called only in localparams, so they run at elaboration and never in simulation
+Full-case defaults               The case lists every value of its selector
+HADRONIC = 0 arm in fu_esum      Taken only in a build without hadronic clusters
+Reciprocal table entries         No sum of two squares of deltas up to 127 lies in the entry's dR2 bucket
+================================ ========================================================================
+
+Note that the table lookup in fu_puppi is evaluated for pairs that the cone or an absent object masks, so some excluded reciprocal entries show hits. The report lists these hits, and the exclusion stands because no pair that adds to a sum can select them.
+
+Results
+-------
+
+The figures below were measured by ``dv/coverage/run_coverage.sh`` over 59 tests, all passing. The second row counts the same run with no exclusion applied.
+
+============================== ========================= =========================
+Scope                          Lines                     Branch arms
+============================== ========================= =========================
+RTL, with exclusions           100 % (1,885 of 1,885)    99.7 % (994 of 997)
+RTL, without exclusions        94.6 % (1,908 of 2,016)   94.8 % (1,017 of 1,073)
+fu_sort.v, with exclusions     100 %                     96.7 % (89 of 92)
+Every other file               100 %                     100 %
+============================== ========================= =========================
+
+Every port cover point and every stimulus cover point was hit. The three uncovered arms are in fu_sort, where the start of the neutral blocks takes the charged list state while no charged list is ready. No test reaches that state, and it was not shown to be unreachable, so it is not excluded. A test for it needs an event whose PUPPI start comes without a charged list, which the datasheet gives no way to cause from the ports.
+
+``fu_ram_1p.v`` is in ``rtl/fu.f`` but has no instance in the full-size build, so the top-level suite cannot cover it. Its only test is ram_wrappers.
