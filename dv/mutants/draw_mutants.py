@@ -1,0 +1,972 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw_mutants.py
+# Draw of one-line RTL faults for the mutant table
+# =============================================================================
+#
+# Usage: draw_mutants.py [--seed S] [--count N] [--output FILE] [--candidates FILE]
+#        draw_mutants.py --check
+# The draw is reproducible from its seed. --check draws again and compares
+# the result with the committed table.
+
+import argparse
+import hashlib
+import os
+import pathlib
+import random
+import re
+import subprocess
+import sys
+import tempfile
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+
+SEED = "fusilier-mutants-1"
+COUNT = 30
+UNITS = ("in", "link", "esum", "pv", "puppi", "sort", "out", "csr")
+UNIT_MINIMUM = 2
+UNIT_MAXIMUM = 5
+RAM_MAXIMUM = 1
+
+# Generated tables, top-level wiring and the reset synchronizer hold no unit logic
+EXCLUDED_FILES = ("fu_puppi_reciprocal.v", "fu_top.v", "fu_reset_sync.v")
+
+OPERATORS = (
+    "invert_condition",
+    "swap_and_or",
+    "swap_equality",
+    "shift_relation",
+    "constant_off_by_one",
+    "swap_operands",
+    "drop_term",
+    "neighbour_select",
+    "stuck_at_zero",
+)
+
+HEADER = """\
+# =============================================================================
+# mutants.tsv
+# Table of one-line RTL mutants
+# =============================================================================
+# Every row is a deliberate bug for the mutation run. It is applied only to a
+# copy of the repository by dv/mutants/run_mutants.sh, never to the product.
+# Rows are drawn by dv/mutants/draw_mutants.py. A row leaves the table only if
+# its mutant does not build or its line is gone, and later draws only add rows.
+# Columns are tab-separated. Old and new text are the whole line, indentation
+# included.
+"""
+COLUMNS = ("id", "file", "line", "class", "operator", "old", "new", "test")
+
+# -----------------------------------------------------------------------------
+# Line classification
+# -----------------------------------------------------------------------------
+CONTROL_WORDS = {
+    "valid", "enable", "strobe", "start", "close", "closed", "ready", "busy", "pending", "active",
+    "state", "count", "counter", "bank", "pointer", "address", "slot", "sequence", "phase", "wait",
+    "swap", "issue", "retire", "latch", "last", "first", "done", "tvalid", "tready", "tlast",
+    "request", "stall", "slack", "drop", "dropped", "timer", "level", "order", "pop", "push", "full",
+    "empty", "commit", "due", "accept", "free", "allocate", "position", "left", "error", "sticky",
+    "irq", "hit", "mapped", "refuse", "frame", "discard", "capacity", "status", "emitted",
+    "psel", "penable", "pready", "pslverr", "pwrite", "pstrb", "writable", "go", "run", "step",
+    "stage", "fill", "emit", "read", "write", "select", "mode", "lost", "silent", "expect", "rst", "index", "have",
+    "seen", "keep", "framing", "older", "use", "reserved", "invalid", "early", "since", "apb", "paddr",
+    "present", "pass", "begin", "insert", "merge", "fire", "handover", "scan", "load", "finish",
+}
+DATA_WORDS = {
+    "pt", "eta", "phi", "z0", "sum", "distance", "dr2", "weight", "key", "record", "payload", "data",
+    "word", "energy", "mantissa", "exponent", "product", "residual", "tdata", "prdata", "pwdata",
+    "magnitude", "square", "delta", "reciprocal", "gain", "resolution", "calibrated", "term",
+    "logistic", "total", "value", "offset", "core", "margin", "cut", "band", "quality", "charge",
+    "type", "flags", "candidate", "rank", "winner",
+}
+
+IDENTIFIER = re.compile(r"[A-Za-z_][A-Za-z0-9_$]*")
+
+
+def words(text):
+    found = set()
+    for name in IDENTIFIER.findall(text):
+        for part in name.lower().split("_"):
+            if part:
+                found.add(part)
+    return found
+
+
+def name_words(target):
+    """Words of a signal name, without selects and stage or register suffixes."""
+    name = IDENTIFIER.match(target.strip())
+    if not name:
+        return []
+    parts = [part for part in name.group(0).lower().split("_") if part]
+    while len(parts) > 1 and re.fullmatch(r"q|d|n|r|s\d+", parts[-1]):
+        parts.pop()
+    return parts
+
+
+def classify(target, text, single_bit=False):
+    """Control for sequencing and handshake state, data for values and fields.
+
+    A one-bit target is data when its expression compares or adds values
+    that carry only data words, else control. Otherwise the last word of the assigned name decides, then any
+    word of it, then the words of the expression. An expression with words of
+    both kinds is data when it compares values, else control. With no known
+    word, a condition is control.
+    """
+    if single_bit:
+        text_words = words(text)
+        values = re.search(r"[<>]=?\s|==|!=|\s[+-]\s", text)
+        only_data = text_words & DATA_WORDS and not text_words & CONTROL_WORDS
+        return "data" if values and only_data else "control"
+    parts = name_words(target)
+    if parts:
+        if parts[-1] in CONTROL_WORDS:
+            return "control"
+        if parts[-1] in DATA_WORDS:
+            return "data"
+        if set(parts) & CONTROL_WORDS:
+            return "control"
+        if set(parts) & DATA_WORDS:
+            return "data"
+    text_words = words(text)
+    control = bool(text_words & CONTROL_WORDS)
+    data = bool(text_words & DATA_WORDS)
+    if control and data:
+        return "data" if re.search(r"[<>]=?\s|==|!=", text) else "control"
+    if control:
+        return "control"
+    if data:
+        return "data"
+    return "control" if single_bit or not target else "data"
+
+
+def unit_of(name):
+    stem = name[len("fu_"):-len(".v")]
+    if stem.startswith("ram_"):
+        return "ram"
+    return stem.split("_")[0]
+
+
+# -----------------------------------------------------------------------------
+# Candidate lines
+# -----------------------------------------------------------------------------
+STRUCTURE = re.compile(
+    r"^(begin|end|else|end else|else begin|end else begin|endcase|endgenerate|generate|endmodule|"
+    r"endfunction|\);|\)|\{|\};|\}|\) begin)\s*(:\s*\w+)?$")
+DECLARATION = re.compile(r"^(input|output|inout|wire|reg|integer|genvar|localparam|parameter|function)\b")
+SKIPPED_START = re.compile(r"^(always|initial|for\s*\(|case\s*\(|casez\s*\(|casex\s*\(|module\b|`|/\*|//)")
+CONNECTION = re.compile(r"^\.(\w+)\s*\((.*)\),?$")
+SIMPLE_NAME = re.compile(r"^[A-Za-z_]\w*$")
+ASSIGNMENT = re.compile(r"^(?:assign\s+|(?:wire|reg)\b[^=;]*?)?([A-Za-z_][\w.]*(?:\[[^\]]*\])*)\s*(<=|=)\s")
+
+
+def strip_comment(line):
+    position = line.find("//")
+    return line if position < 0 else line[:position].rstrip()
+
+
+def constant_functions(lines):
+    """Functions called only from localparam definitions or other such functions."""
+    header = re.compile(r"^\s*function\s+(?:automatic\s+)?(?:integer\s+|\[[^\]]*\]\s*)?(\w+)\s*;")
+    bodies = {}
+    owner = [None] * len(lines)
+    current = None
+    for index, line in enumerate(lines):
+        match = header.match(line)
+        if match:
+            current = match.group(1)
+            bodies[current] = index
+        owner[index] = current
+        if line.strip().startswith("endfunction"):
+            current = None
+    constant = set(bodies)
+    changed = True
+    while changed:
+        changed = False
+        for name in sorted(constant):
+            call = re.compile(r"\b%s\s*\(" % re.escape(name))
+            for index, line in enumerate(lines):
+                if owner[index] == name or not call.search(strip_comment(line)):
+                    continue
+                if strip_comment(line).strip().startswith(("localparam", "parameter")):
+                    continue
+                if owner[index] in constant:
+                    continue
+                constant.discard(name)
+                changed = True
+                break
+    return constant
+
+
+def declared_widths(lines):
+    """Names declared one bit wide, and names of memories."""
+    single = set()
+    memory = set()
+    declaration = re.compile(r"^\s*(?:input|output|inout)?\s*(?:wire|reg)?\s*(?:signed\s*)?(\[[^\]]*\])?\s*(.*)$")
+    for line in lines:
+        code = strip_comment(line).strip()
+        if not re.match(r"^(input|output|inout|wire|reg)\b", code):
+            continue
+        match = declaration.match(code)
+        ranged = match.group(1) is not None
+        rest = match.group(2).split("=")[0]
+        for item in rest.rstrip(";,").split(","):
+            item = item.strip()
+            name = IDENTIFIER.match(item)
+            if not name:
+                continue
+            if "[" in item:
+                memory.add(name.group(0))
+            elif not ranged:
+                single.add(name.group(0))
+    return single, memory
+
+
+class Source:
+    def __init__(self, path):
+        self.path = path
+        self.name = path.name
+        self.relative = "rtl/" + path.name
+        self.unit = unit_of(path.name)
+        self.lines = path.read_text().splitlines()
+        self.single, self.memory = declared_widths(self.lines)
+
+    def single_bit(self, target):
+        name = IDENTIFIER.match(target)
+        if not name:
+            return False
+        selects = re.findall(r"\[([^\]]*)\]", target)
+        if name.group(0) in self.memory:
+            return False
+        if not selects:
+            return name.group(0) in self.single
+        return len(selects) == 1 and ":" not in selects[0]
+
+    def candidates(self):
+        """Yields (number, class, in reset branch) for every logic line."""
+        constant = constant_functions(self.lines)
+        in_header = False
+        in_parameters = False
+        in_instance = False
+        skip_until = None
+        skip_statement = False
+        in_block_comment = False
+        target = ""
+        reset_indent = None
+        for number, line in enumerate(self.lines, start=1):
+            code = strip_comment(line).strip()
+            indent = len(line) - len(line.lstrip())
+            if reset_indent is not None and code and indent <= reset_indent:
+                reset_indent = None
+            in_reset = reset_indent is not None
+            if in_block_comment:
+                if "*/" in code:
+                    in_block_comment = False
+                continue
+            if code.startswith("/*") and "*/" not in code:
+                in_block_comment = True
+                continue
+            if skip_until:
+                if code.startswith(skip_until):
+                    skip_until = None
+                continue
+            if skip_statement:
+                skip_statement = not code.endswith(";")
+                continue
+            if not code:
+                continue
+            if code.startswith("module "):
+                in_header = True
+            if in_header:
+                if code.endswith(");"):
+                    in_header = False
+                continue
+            if code.startswith("`ifdef") or code.startswith("`ifndef"):
+                continue
+            function = re.match(r"^function\s+(?:automatic\s+)?(?:integer\s+|\[[^\]]*\]\s*)?(\w+)\s*;", code)
+            if function:
+                if function.group(1) in constant:
+                    skip_until = "endfunction"
+                continue
+            if re.match(r"^(wire|reg)\b[^=]*\w*unused\w*\s*=", code) or re.match(r"^assign\s+\w*unused", code):
+                skip_statement = not code.endswith(";")
+                continue
+            if re.match(r"^\w+\s*#\($", code):
+                in_parameters = True
+                continue
+            if in_parameters:
+                if code.startswith(")"):
+                    in_parameters = False
+                    in_instance = code.endswith("(")
+                continue
+            if re.match(r"^\w+\s+u_\w+\s*\($", code):
+                in_instance = True
+                continue
+            if in_instance:
+                if code == ");":
+                    in_instance = False
+                    continue
+                connection = CONNECTION.match(code)
+                if connection and not SIMPLE_NAME.match(connection.group(2).strip()):
+                    yield number, classify(connection.group(1), connection.group(2)), in_reset
+                continue
+            if re.match(r"^(end\s+)?(else\s+)?if\s*\(.*\)\s*begin\s*:\s*g_\w+$", code):
+                continue
+            if re.match(r"^if\s*\(\s*!\s*rst_n\s*\)\s*begin$", code):
+                reset_indent = indent
+                continue
+            if STRUCTURE.match(code) or SKIPPED_START.match(code):
+                continue
+            if DECLARATION.match(code) and "=" not in code:
+                continue
+            if re.match(r"^(localparam|parameter)\b", code):
+                continue
+            if re.match(r"^(default|[\w']+)\s*:\s*begin$", code) or re.match(r"^\w+:$", code):
+                continue
+            assignment = ASSIGNMENT.match(code)
+            case_item = re.match(r"^[\w'?]+\s*:\s*(.*)$", code)
+            if case_item and not assignment:
+                assignment = ASSIGNMENT.match(case_item.group(1))
+            if assignment:
+                target = assignment.group(1)
+            condition = re.match(r"^(?:end\s+)?(?:else\s+)?if\s*\((.*)$", code)
+            single_bit = self.single_bit(target)
+            if condition:
+                yield number, classify("", condition.group(1)), in_reset
+            elif assignment:
+                yield number, classify(target, code[assignment.end():], single_bit), in_reset
+            else:
+                yield number, classify(target, code, single_bit), in_reset
+
+
+# -----------------------------------------------------------------------------
+# Expression helpers
+# -----------------------------------------------------------------------------
+OPEN = {"(": ")", "[": "]", "{": "}"}
+CLOSE = {")": "(", "]": "[", "}": "{"}
+
+
+def groups(text):
+    """Innermost enclosing group (open position, open character) per position."""
+    stack = []
+    result = []
+    for position, character in enumerate(text):
+        if character in CLOSE and stack:
+            stack.pop()
+        result.append(stack[-1] if stack else (None, None))
+        if character in OPEN:
+            stack.append((position, character))
+    return result
+
+
+def matching(text, position):
+    """Position of the bracket that closes the one at position."""
+    depth = 0
+    for index in range(position, len(text)):
+        if text[index] in OPEN:
+            depth += 1
+        elif text[index] in CLOSE:
+            depth -= 1
+            if depth == 0:
+                return index
+    return None
+
+
+def in_select(text, position):
+    depth = 0
+    for character in text[:position]:
+        if character == "[":
+            depth += 1
+        elif character == "]":
+            depth -= 1
+    return depth > 0
+
+
+def in_replication_count(text, position):
+    """True inside the count of a {N{...}} replication."""
+    enclosing = groups(text)[position]
+    if enclosing[0] is None:
+        return False
+    start, character = enclosing
+    end = matching(text, start)
+    if character == "(":
+        rest = text[end + 1:].lstrip() if end is not None else ""
+        return rest.startswith("{")
+    if character == "{":
+        inner = text[start + 1:end if end is not None else len(text)]
+        offset = position - start - 1
+        head = inner[:offset]
+        tail = inner[offset:]
+        depth = 0
+        for character in tail:
+            if character in "([":
+                depth += 1
+            elif character in ")]":
+                depth -= 1
+            elif depth == 0 and character == ",":
+                return False
+            elif depth == 0 and character == "{":
+                return "," not in head
+        return False
+    return False
+
+
+def in_replication_body(text, position):
+    """True inside the {...} of a {N{...}} replication."""
+    enclosing = groups(text)[position]
+    if enclosing[0] is None or enclosing[1] != "{":
+        return False
+    before = text[:enclosing[0]].rstrip()
+    if before.endswith(")"):
+        return True
+    return bool(re.search(r"\{\s*[\w' +\-*]+$", before))
+
+
+def assignment_split(code):
+    """(left side with operator, right side) of a one-line assignment, else None."""
+    match = ASSIGNMENT.match(code.strip())
+    if not match:
+        case_item = re.match(r"^([\w'?]+\s*:\s*)(.*)$", code.strip())
+        if case_item and ASSIGNMENT.match(case_item.group(2)):
+            match = ASSIGNMENT.match(case_item.group(2))
+            indent = len(code) - len(code.lstrip()) + len(case_item.group(1))
+        else:
+            return None
+    else:
+        indent = len(code) - len(code.lstrip())
+    split = indent + match.end()
+    return code[:split], code[split:], match.group(1), match.group(2)
+
+
+def operand_end(text, start):
+    """End of the operand that starts at start."""
+    index = start
+    while index < len(text) and text[index] in "~!-":
+        index += 1
+    if index < len(text) and text[index] in OPEN:
+        end = matching(text, index)
+        if end is None:
+            return None
+        index = end + 1
+    else:
+        literal = re.match(r"\d+'[sS]?[bBdDhH][0-9a-fA-F_xXzZ?]+|\d+|[A-Za-z_][\w$.]*", text[index:])
+        if not literal:
+            return None
+        index += literal.end()
+    while index < len(text) and text[index] == "[":
+        end = matching(text, index)
+        if end is None:
+            return None
+        index = end + 1
+    return index
+
+
+def operand_start(text, end):
+    """Start of the operand that ends just before end."""
+    index = end
+    while index > 0 and text[index - 1] == "]":
+        depth = 0
+        for back in range(index - 1, -1, -1):
+            if text[back] == "]":
+                depth += 1
+            elif text[back] == "[":
+                depth -= 1
+                if depth == 0:
+                    index = back
+                    break
+        else:
+            return None
+    if index > 0 and text[index - 1] == ")":
+        depth = 0
+        for back in range(index - 1, -1, -1):
+            if text[back] == ")":
+                depth += 1
+            elif text[back] == "(":
+                depth -= 1
+                if depth == 0:
+                    index = back
+                    break
+        else:
+            return None
+    else:
+        while index > 0 and re.match(r"[\w$.']", text[index - 1]):
+            index -= 1
+    while index > 0 and text[index - 1] in "~!":
+        index -= 1
+    return index
+
+
+def nonblocking_position(code):
+    split = assignment_split(code)
+    if split and split[3] == "<=":
+        return len(split[0]) - 3
+    return None
+
+
+# -----------------------------------------------------------------------------
+# Operators
+# -----------------------------------------------------------------------------
+def invert_condition(code, source):
+    match = re.search(r"\bif\s*\(", code)
+    if match:
+        start = match.end() - 1
+        end = matching(code, start)
+        if end is None:
+            return None
+        return code[:start] + "(!" + code[start:end + 1] + ")" + code[end + 1:]
+    question = code.find(" ? ")
+    if question < 0:
+        return None
+    start = operand_start(code, question)
+    if start is None or start == question:
+        return None
+    return code[:start] + "!(" + code[start:question] + ")" + code[question:]
+
+
+BINARY_LOGIC = re.compile(r"(?:(?<=\s)|^)(&&|\|\||&|\|)(?=\s)")
+
+
+def swap_and_or(code, source):
+    swap = {"&&": "||", "||": "&&", "&": "|", "|": "&"}
+    for match in BINARY_LOGIC.finditer(code):
+        if in_select(code, match.start()):
+            continue
+        return code[:match.start()] + swap[match.group(1)] + code[match.end():]
+    return None
+
+
+def swap_equality(code, source):
+    for match in re.finditer(r"(?<![=!])(==|!=)(?!=)", code):
+        replacement = "!=" if match.group(1) == "==" else "=="
+        return code[:match.start()] + replacement + code[match.end():]
+    return None
+
+
+def shift_relation(code, source):
+    assignment = nonblocking_position(code)
+    for match in re.finditer(r"(?<![<>=!])(<=|>=|<|>)(?![<>=])", code):
+        if assignment is not None and match.start() == assignment:
+            continue
+        if code[match.start() - 1:match.start()] in ("<", ">"):
+            continue
+        swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}
+        return code[:match.start()] + swap[match.group(1)] + code[match.end():]
+    return None
+
+
+SIZED = re.compile(r"(?<![\w'])(\d+)'([sS]?)([bBdDhH])([0-9a-fA-F_]+)(?![\w'?])")
+UNSIZED = re.compile(r"(?<![\w'.$])(\d+)(?![\w'.])")
+
+
+def constant_off_by_one(code, source):
+    found = []
+    for match in SIZED.finditer(code):
+        found.append((match.start(), match, True))
+    sized_spans = [(match.start(), match.end()) for _, match, _ in found]
+    for match in UNSIZED.finditer(code):
+        if any(start <= match.start() < end for start, end in sized_spans):
+            continue
+        found.append((match.start(), match, False))
+    for _, match, sized in sorted(found, key=lambda item: item[0]):
+        if in_select(code, match.start()) or in_replication_count(code, match.start()):
+            continue
+        if in_replication_body(code, match.start()):
+            continue
+        rest = code[match.end():].lstrip()
+        if rest.startswith("{"):
+            continue
+        if re.match(r"^\s*[\w'?]+\s*:", code) and match.start() < code.find(":"):
+            continue
+        if sized:
+            width = int(match.group(1))
+            base = {"b": 2, "d": 10, "h": 16}[match.group(3).lower()]
+            digits = match.group(4).replace("_", "")
+            value = int(digits, base)
+            new_value = value + 1 if value + 1 < (1 << width) else value - 1
+            if base == 2:
+                text = format(new_value, "0%db" % len(digits))
+            elif base == 16:
+                text = format(new_value, "0%dx" % len(digits))
+                if digits.isupper():
+                    text = text.upper()
+            else:
+                text = str(new_value)
+            replacement = "%s'%s%s%s" % (match.group(1), match.group(2), match.group(3), text)
+        else:
+            replacement = str(int(match.group(1)) + 1)
+        return code[:match.start()] + replacement + code[match.end():]
+    return None
+
+
+def top_level(text):
+    """Positions of characters outside every bracket."""
+    depth = 0
+    positions = []
+    for index, character in enumerate(text):
+        if character in OPEN:
+            depth += 1
+        elif character in CLOSE:
+            depth -= 1
+        elif depth == 0:
+            positions.append(index)
+    return positions
+
+
+def swap_operands(code, source):
+    split = assignment_split(code)
+    if not split:
+        return None
+    left, right, _, _ = split
+    if not right.rstrip().endswith(";"):
+        return None
+    expression = right.rstrip()[:-1]
+    trailing = right[len(expression):]
+    outside = set(top_level(expression))
+    question = next((index for index in sorted(outside) if expression[index] == "?"), None)
+    if question is not None:
+        depth = 0
+        colon = None
+        for index in sorted(outside):
+            if index <= question:
+                continue
+            if expression[index] == "?":
+                depth += 1
+            elif expression[index] == ":":
+                if depth == 0:
+                    colon = index
+                    break
+                depth -= 1
+        if colon is None:
+            return None
+        first = expression[question + 1:colon].strip()
+        second = expression[colon + 1:].strip()
+        if first == second:
+            return None
+        if "?" in second:
+            second = "(" + second + ")"
+        return left + expression[:question + 1] + " " + second + " : " + first + trailing
+    for index in sorted(outside):
+        if expression[index:index + 3] == " - ":
+            first = expression[:index].strip()
+            second = expression[index + 3:].strip()
+            if " + " in expression or " - " in second or first == second:
+                return None
+            return left + second + " - " + first + trailing
+    stripped = expression.strip()
+    if stripped.startswith("{") and matching(stripped, 0) == len(stripped) - 1:
+        inner = stripped[1:-1]
+        commas = [index for index in top_level(inner) if inner[index] == ","]
+        if not commas:
+            return None
+        parts = []
+        previous = 0
+        for index in commas:
+            parts.append(inner[previous:index].strip())
+            previous = index + 1
+        parts.append(inner[previous:].strip())
+        if parts[0] == parts[1]:
+            return None
+        parts[0], parts[1] = parts[1], parts[0]
+        return left + "{" + ", ".join(parts) + "}" + trailing
+    return None
+
+
+def drop_term(code, source):
+    for match in re.finditer(r"(?:(?<=\s)|^)([+-])(?=\s)", code):
+        position = match.start()
+        if in_select(code, position) or in_replication_count(code, position):
+            continue
+        start = match.end()
+        while start < len(code) and code[start] == " ":
+            start += 1
+        end = operand_end(code, start)
+        if end is None:
+            continue
+        cut_start = position
+        while cut_start > 0 and code[cut_start - 1] == " " and code[:cut_start].strip():
+            cut_start -= 1
+        new = code[:cut_start] + code[end:]
+        if not code[:position].strip():
+            new = code[:position] + code[end:].lstrip()
+        return new
+    return None
+
+
+def neighbour_select(code, source):
+    if re.search(r"(<=|=)\s*$", code):
+        return None
+    assignment = assignment_split(code)
+    begin = len(assignment[0]) if assignment else 0
+    pattern = re.compile(r"(?<=[\w\]])\[([^\[\]]+)\]")
+    for match in pattern.finditer(code, begin):
+        inner = match.group(1)
+        if re.fullmatch(r"\d+", inner.strip()):
+            value = int(inner)
+            replacement = str(value - 1 if value > 0 else value + 1)
+        elif "+:" in inner and "-:" not in inner:
+            base, width = inner.split("+:", 1)
+            if base.strip() == "0" or re.fullmatch(r"\d+", base.strip()):
+                value = int(base)
+                replacement = "%d+:%s" % (value + 1, width)
+            else:
+                replacement = "%s+1+:%s" % (base, width)
+        elif re.fullmatch(r"\s*\d+\s*:\s*\d+\s*", inner):
+            high, low = (int(part) for part in inner.split(":"))
+            if low > 0:
+                replacement = "%d:%d" % (high - 1, low - 1)
+            else:
+                replacement = "%d:%d" % (high + 1, low + 1)
+        else:
+            continue
+        return code[:match.start(1)] + replacement + code[match.end(1):]
+    return None
+
+
+def stuck_at_zero(code, source):
+    split = assignment_split(code)
+    if not split:
+        return None
+    left, right, target, _ = split
+    if not right.rstrip().endswith(";"):
+        return None
+    if not source.single_bit(target):
+        return None
+    if right.strip().rstrip(";").strip() in ("1'b0", "0"):
+        return None
+    return left + "1'b0;"
+
+
+OPERATOR_FUNCTIONS = {
+    "invert_condition": invert_condition,
+    "swap_and_or": swap_and_or,
+    "swap_equality": swap_equality,
+    "shift_relation": shift_relation,
+    "constant_off_by_one": constant_off_by_one,
+    "swap_operands": swap_operands,
+    "drop_term": drop_term,
+    "neighbour_select": neighbour_select,
+    "stuck_at_zero": stuck_at_zero,
+}
+
+
+def mutate(source, number, seed):
+    """First applicable operator in this line's seeded order."""
+    line = source.lines[number - 1]
+    code = strip_comment(line)
+    comment = line[len(code):]
+    order = list(OPERATORS)
+    random.Random("%s/%s:%d" % (seed, source.relative, number)).shuffle(order)
+    for operator in order:
+        new = OPERATOR_FUNCTIONS[operator](code, source)
+        if new is not None and new != code:
+            return operator, new + comment
+    return None, None
+
+
+# -----------------------------------------------------------------------------
+# Test choice
+# -----------------------------------------------------------------------------
+# First match wins. The unit testbenches take every fu_link, fu_puppi and
+# fu_sort line, the RAM wrapper test every wrapper line. A reset value of a
+# unit without its own testbench goes to the reset test.
+RESET_TEST = "reset_mid_traffic"
+TEST_RULES = (
+    ("link", None, None, "unit:link"),
+    ("puppi", None, None, "unit:puppi"),
+    ("sort", None, None, "unit:sort"),
+    ("ram", None, None, "unit:ram"),
+    ("in", None, r"capacity|full_error|overflow", "capacity_track"),
+    ("in", None, r"span", "range_span"),
+    ("in", None, r"range|reserved|invalid", "range_fields"),
+    ("in", None, r"silent|timeout", "silent_track"),
+    ("in", None, r"tlast|lost", "lost_tlast_track"),
+    ("in", None, r"mismatch|event_id|_id\b", "id_mismatch"),
+    ("in", None, r"pending|header", "header_while_pending"),
+    ("in", None, r"spacing|discard", "close_spacing"),
+    ("in", None, r"vertex", "no_vertex"),
+    ("in", None, r"wrap|overlap|owner|phi", "phi_wrap_edges"),
+    ("esum", None, r"saturat|overflow|limit", "cluster_sum_saturate"),
+    ("pv", None, r"vertex_valid|no_vertex", "no_vertex"),
+    ("csr", None, r"sticky|irq|drop_count", "sink_stall_before_gap"),
+    ("csr", None, r"discard", "close_spacing"),
+    ("csr", None, r"SLACK", "sink_slack_edges"),
+    ("csr", None, r"OFFSET|_CORE_|_MARGIN_", "phi_wrap_edges"),
+    ("csr", None, r"csr_config|mode_config|link_cut|track_select|resolution|eta_band|z0_cut|puppi_cone|"
+                  r"logistic_index|weighted_pt_min", "bank_swap_back_to_back"),
+    ("out", None, r"drop|slack|stall|timer|deadline|in_time|due", "sink_slack_edges"),
+    ("out", "control", None, "sink_short_stalls"),
+    (None, None, r"\bendcap\b|MODE_ENDCAP|merged", "endcap_full"),
+    (None, None, r"\bforward\b|MODE_FORWARD", "forward_full"),
+    ("esum", "data", None, "track_over_cluster"),
+    ("csr", None, None, "apb_busy_banks"),
+    (None, "control", None, "back_to_back_full"),
+    (None, "data", None, "random_mix"),
+)
+
+
+def choose_test(unit, kind, text, in_reset):
+    if in_reset and unit in ("in", "esum", "pv", "out", "csr"):
+        return RESET_TEST
+    for rule_unit, rule_class, pattern, test in TEST_RULES:
+        if rule_unit is not None and rule_unit != unit:
+            continue
+        if rule_class is not None and rule_class != kind:
+            continue
+        if pattern is not None and not re.search(pattern, text):
+            continue
+        return test
+    raise ValueError("no test rule for %s %s" % (unit, kind))
+
+
+# -----------------------------------------------------------------------------
+# Draw
+# -----------------------------------------------------------------------------
+def random_source(seed, path, size=1 << 20):
+    """Byte stream for shuf --random-source, from SHA-256 in counter mode."""
+    with open(path, "wb") as stream:
+        counter = 0
+        written = 0
+        while written < size:
+            block = hashlib.sha256(("%s:%d" % (seed, counter)).encode()).digest()
+            stream.write(block)
+            written += len(block)
+            counter += 1
+
+
+def collect(root):
+    sources = {}
+    rows = []
+    for path in sorted((root / "rtl").glob("fu_*.v")):
+        if path.name in EXCLUDED_FILES:
+            continue
+        source = Source(path)
+        sources[source.relative] = source
+        for number, kind, in_reset in source.candidates():
+            rows.append((source.relative, number, source.unit, kind, in_reset))
+    return sources, rows
+
+
+def read_table(path):
+    rows = []
+    if not path.exists():
+        return rows
+    for line in path.read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if fields[0] == "id":
+            continue
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def draw(seed, count, root, candidates_path=None, taken=(), first_id=1, log=sys.stderr):
+    sources, candidates = collect(root)
+    if candidates_path:
+        with open(candidates_path, "w") as stream:
+            for relative, number, unit, kind, in_reset in candidates:
+                stream.write("%s:%d\t%s\t%s\t%s\t%s\n" % (relative, number, unit, kind,
+                                                          "reset" if in_reset else "-",
+                                                          sources[relative].lines[number - 1].strip()))
+    lookup = {"%s:%d" % (row[0], row[1]): row for row in candidates}
+    with tempfile.TemporaryDirectory() as folder:
+        source_path = os.path.join(folder, "random_source")
+        list_path = os.path.join(folder, "lines")
+        random_source(seed, source_path)
+        with open(list_path, "w") as stream:
+            stream.write("".join("%s:%d\n" % (row[0], row[1]) for row in candidates))
+        shuffled = subprocess.run(["shuf", "--random-source=" + source_path, list_path],
+                                  check=True, capture_output=True, text=True).stdout.split()
+
+    per_class = count // 2
+    class_count = {"control": 0, "data": 0}
+    unit_count = {unit: 0 for unit in UNITS + ("ram",)}
+    for row in taken:
+        unit = unit_of(pathlib.PurePath(row["file"]).name)
+        unit_count[unit] = unit_count.get(unit, 0) + 1
+    taken_lines = {"%s:%s" % (row["file"], row["line"]) for row in taken}
+    drawn = []
+    for key in shuffled:
+        if len(drawn) == count:
+            break
+        if key in taken_lines:
+            continue
+        relative, number, unit, kind, in_reset = lookup[key]
+        if class_count[kind] >= per_class:
+            continue
+        limit = RAM_MAXIMUM if unit == "ram" else UNIT_MAXIMUM
+        if unit_count[unit] >= limit:
+            continue
+        after = dict(unit_count)
+        after[unit] += 1
+        need = sum(max(0, UNIT_MINIMUM - after[name]) for name in UNITS)
+        if need > count - len(drawn) - 1:
+            continue
+        source = sources[relative]
+        operator, new = mutate(source, number, seed)
+        if operator is None:
+            log.write("draw: %s redrawn, no operator applies: %s\n" % (key, source.lines[number - 1].strip()))
+            continue
+        old = source.lines[number - 1]
+        test = choose_test(unit, kind, old, in_reset)
+        class_count[kind] += 1
+        unit_count[unit] += 1
+        drawn.append({
+            "id": "m%02d" % (first_id + len(drawn)),
+            "file": relative,
+            "line": str(number),
+            "class": kind,
+            "operator": operator,
+            "old": old,
+            "new": new,
+            "test": test,
+        })
+    if len(drawn) < count:
+        raise SystemExit("draw: only %d of %d lines drawn" % (len(drawn), count))
+    return drawn
+
+
+def format_rows(rows):
+    return "".join("\t".join(row[column] for column in COLUMNS) + "\n" for row in rows)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", default=SEED)
+    parser.add_argument("--count", type=int, default=COUNT)
+    parser.add_argument("--output", type=pathlib.Path, default=TABLE)
+    parser.add_argument("--candidates", help="write the candidate lines and their class here")
+    parser.add_argument("--add", action="store_true",
+                        help="append a new draw to the existing table, skipping lines already in it")
+    parser.add_argument("--check", action="store_true",
+                        help="draw again with the default seed and compare with the committed table")
+    arguments = parser.parse_args()
+
+    if arguments.check:
+        committed = read_table(TABLE)
+        first = [row for row in committed][:COUNT]
+        drawn = draw(SEED, COUNT, ROOT, arguments.candidates)
+        if format_rows(first) != format_rows(drawn):
+            print("draw: committed table differs from the draw of seed %s" % SEED)
+            return 1
+        print("draw: committed table matches the draw of seed %s" % SEED)
+        return 0
+
+    existing = read_table(arguments.output) if arguments.add else []
+    for row in existing:
+        if "\t" in row["old"] or "\t" in row["new"]:
+            raise SystemExit("draw: tab in table text")
+    drawn = draw(arguments.seed, arguments.count, ROOT, arguments.candidates, taken=existing,
+                 first_id=len(existing) + 1)
+    with open(arguments.output, "w") as stream:
+        stream.write(HEADER)
+        stream.write("\t".join(COLUMNS) + "\n")
+        stream.write(format_rows(existing + drawn))
+    for row in drawn:
+        print("%s %-22s %5s %-7s %-19s %s" % (row["id"], row["file"], row["line"], row["class"], row["operator"],
+                                              row["test"]))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,293 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_mutants.sh
+# Run every mutant of the table against its test
+# =============================================================================
+#
+# Usage: dv/mutants/run_mutants.sh [build folder] [-j N]
+# The build folder defaults to build/ at the repository root, jobs to 4.
+# MUTANT_TIME_LIMIT sets the wall-clock limit per run in seconds (default
+# three times the test's run on the unchanged copy, at least 300 s).
+
+set -u -o pipefail
+
+repository=$(cd "$(dirname "$0")/../.." && pwd)
+table=$repository/dv/mutants/mutants.tsv
+waivers=$repository/dv/mutants/waivers.tsv
+build=$repository/build
+jobs=4
+
+while [ $# -gt 0 ]; do
+  case "$1" in
+    -j)
+      jobs=${2:?-j needs a number}
+      shift 2
+      ;;
+    -j*)
+      jobs=${1#-j}
+      shift
+      ;;
+    -*)
+      echo "usage: $0 [build folder] [-j N]" >&2
+      exit 2
+      ;;
+    *)
+      build=$1
+      shift
+      ;;
+  esac
+done
+
+for tool in verilator python3 timeout; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "mutants: $tool not found"
+    echo "mutants: 0 killed, 0 survived, all not run"
+    exit 1
+  fi
+done
+if [ ! -f "$table" ]; then
+  echo "mutants: $table not found"
+  exit 1
+fi
+
+mkdir -p "$build/mutants"
+work=$(cd "$build/mutants" && pwd)
+
+# -----------------------------------------------------------------------------
+# Copies and tests
+# -----------------------------------------------------------------------------
+# A copy holds the sources that the tests read, never the build folder.
+make_copy() {
+  local folder=$1 item
+  rm -rf "$folder"
+  mkdir -p "$folder"
+  for item in rtl dv sw Makefile; do
+    [ -e "$repository/$item" ] && cp -a "$repository/$item" "$folder/"
+  done
+}
+
+# Runs one test in a copy. Prints one of pass, fail, build_error, time_out,
+# error. A unit test passes when every case of that unit passes.
+run_test() {
+  local folder=$1 test=$2 limit=$3 log=$4 status unit units_variable=()
+  case "$test" in
+    unit:ram)
+      (cd "$folder" && FU_BUILD_DIR="$folder/build" timeout --kill-after=30 "$limit" \
+        bash dv/unit/run_ram_tb.sh) >"$log" 2>&1
+      status=$?
+      if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+        echo time_out
+      elif grep -qs "^%Error" "$folder"/build/unit/fu_ram/*.build.log; then
+        echo build_error
+      elif [ $status -eq 0 ]; then
+        echo pass
+      else
+        echo fail
+      fi
+      ;;
+    unit:*)
+      unit=${test#unit:}
+      # Only the named unit is built where the unit script can select one
+      if grep -q "UNITS" "$folder/dv/unit/run_unit_tests.sh"; then
+        units_variable=(UNITS="$unit")
+      fi
+      (cd "$folder" && env "${units_variable[@]}" timeout --kill-after=30 "$limit" \
+        bash dv/unit/run_unit_tests.sh "$folder/build") >"$log" 2>&1
+      status=$?
+      if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+        echo time_out
+      elif grep -q "^unit: ${unit}_.* FAIL, build failed" "$log"; then
+        echo build_error
+      elif grep -q "^unit: ${unit}_.* FAIL" "$log"; then
+        echo fail
+      elif grep -q "^unit: ${unit}_.* PASS" "$log"; then
+        echo pass
+      else
+        echo error
+      fi
+      ;;
+    *)
+      (cd "$folder" && timeout --kill-after=30 "$limit" \
+        bash dv/tests/run_test.sh "$test" "$folder/build") >"$log" 2>&1
+      status=$?
+      if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+        echo time_out
+      elif grep -q "error: testbench build failed\|error: testbench warnings" "$log"; then
+        echo build_error
+      elif [ $status -eq 0 ] && grep -q "^PASS $test\$" "$log"; then
+        echo pass
+      elif grep -q "^FAIL $test: \(simulation\|check\)" "$log"; then
+        echo fail
+      else
+        echo error
+      fi
+      ;;
+  esac
+}
+
+# -----------------------------------------------------------------------------
+# Table
+# -----------------------------------------------------------------------------
+ids=()
+declare -A row_file row_line row_test
+while IFS=$'\t' read -r id file line _ _ _ _ test; do
+  case "$id" in ''|\#*|id) continue ;; esac
+  ids+=("$id")
+  row_file[$id]=$file
+  row_line[$id]=$line
+  row_test[$id]=$test
+done <"$table"
+if [ ${#ids[@]} -eq 0 ]; then
+  echo "mutants: no rows in $table"
+  exit 1
+fi
+
+declare -A waived
+if [ -f "$waivers" ]; then
+  while IFS=$'\t' read -r id _; do
+    case "$id" in ''|\#*|id) continue ;; esac
+    waived[$id]=1
+  done <"$waivers"
+fi
+
+# Jobs are started in the background, at most $jobs at a time
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+}
+
+# -----------------------------------------------------------------------------
+# Unchanged copy
+# -----------------------------------------------------------------------------
+# Each test must pass on the unchanged copy, or its mutants are not run. The
+# time of that run sets the limit of its mutants.
+baseline=$work/baseline
+make_copy "$baseline/source"
+declare -A tests_seen
+tests=()
+for id in "${ids[@]}"; do
+  if [ -z "${tests_seen[${row_test[$id]}]:-}" ]; then
+    tests_seen[${row_test[$id]}]=1
+    tests+=("${row_test[$id]}")
+  fi
+done
+
+baseline_one() {
+  local test=$1 name=${1//:/_} folder start result
+  folder=$baseline/$name
+  rm -rf "$folder"
+  cp -a "$baseline/source" "$folder"
+  start=$(date +%s)
+  result=$(run_test "$folder" "$test" 3600 "$baseline/$name.log")
+  echo "$result $(($(date +%s) - start))" >"$baseline/$name.result"
+}
+
+for test in "${tests[@]}"; do
+  throttle
+  baseline_one "$test" &
+done
+wait
+
+declare -A test_ok test_limit
+for test in "${tests[@]}"; do
+  name=${test//:/_}
+  read -r result seconds <"$baseline/$name.result" || result=error
+  if [ "$result" = pass ]; then
+    test_ok[$test]=1
+  else
+    echo "mutants: baseline $test $result, see $baseline/$name.log"
+  fi
+  limit=$((3 * ${seconds:-0}))
+  [ $limit -lt 300 ] && limit=300
+  test_limit[$test]=${MUTANT_TIME_LIMIT:-$limit}
+done
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+apply_mutant() {
+  local folder=$1 id=$2
+  python3 - "$table" "$id" "$folder" <<'EOF'
+import pathlib
+import sys
+
+table, wanted, folder = sys.argv[1:]
+for line in pathlib.Path(table).read_text().splitlines():
+    fields = line.split("\t")
+    if line.startswith("#") or fields[0] != wanted:
+        continue
+    _, file, number, _, _, old, new, _ = fields
+    path = pathlib.Path(folder) / file
+    if not path.exists():
+        sys.exit(3)
+    lines = path.read_text().split("\n")
+    index = int(number) - 1
+    if index >= len(lines) or lines[index] != old:
+        sys.exit(3)
+    lines[index] = new
+    path.write_text("\n".join(lines))
+    sys.exit(0)
+sys.exit(4)
+EOF
+}
+
+mutant_one() {
+  local id=$1 test=${row_test[$1]} folder=$work/$1 start result status
+  make_copy "$folder/source"
+  apply_mutant "$folder/source" "$id"
+  status=$?
+  start=$(date +%s)
+  if [ $status -ne 0 ]; then
+    result=line_gone
+  elif [ -z "${test_ok[$test]:-}" ]; then
+    result=baseline_fails
+  else
+    result=$(run_test "$folder/source" "$test" "${test_limit[$test]}" "$folder/test.log")
+    case "$result" in
+      fail) result=killed ;;
+      pass) result=survived ;;
+    esac
+  fi
+  echo "$result $(($(date +%s) - start))" >"$folder/result"
+  printf 'mutant %s %s:%s %s %s\n' "$id" "${row_file[$id]}" "${row_line[$id]}" "$test" "${result//_/ }"
+}
+
+for id in "${ids[@]}"; do
+  throttle
+  mutant_one "$id" &
+done
+wait
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+killed=0
+survived=0
+not_run=0
+unwaived=()
+for id in "${ids[@]}"; do
+  read -r result _ <"$work/$id/result" || result=error
+  case "$result" in
+    killed)
+      killed=$((killed + 1))
+      ;;
+    survived)
+      survived=$((survived + 1))
+      if [ -n "${waived[$id]:-}" ]; then
+        echo "mutants: $id survived, waived in dv/mutants/waivers.tsv"
+      else
+        unwaived+=("$id")
+      fi
+      ;;
+    *)
+      not_run=$((not_run + 1))
+      echo "mutants: $id not run, ${result//_/ }, see $work/$id"
+      ;;
+  esac
+done
+[ ${#unwaived[@]} -gt 0 ] && echo "mutants: survivors without waiver: ${unwaived[*]}"
+echo "mutants: $killed killed, $survived survived, $not_run not run"
+
+# A mutant that could not run is no pass, so it fails the run as well
+[ ${#unwaived[@]} -eq 0 ] && [ $not_run -eq 0 ]
