@@ -284,7 +284,7 @@ Timing and drop rule
 
 An event with n candidates is scheduled to present its header in cycle S = C + L - n, so its last word leaves in cycle C + L when ``out_tready`` stays high. The words of one event are presented in consecutive cycles, and ``out_tvalid`` is never withdrawn before ``tlast`` is accepted. Between events ``out_tvalid`` is low, except for the late presentation described below.
 
-An event is committed once its header is presented, and a committed event is always completed. When the previous event still holds the link at S, the event is presented in the first cycle after the previous event's last word is accepted, provided that cycle is at most S + SLACK. Otherwise it is dropped whole at the end of cycle S + SLACK. Such a late event follows the previous one with no idle cycle, so ``out_tvalid`` then stays high across the boundary. A drop sets the sticky OUTPUT_DROP bit, adds one to DROP_COUNT, and adds one to the drops field of the next emitted header. SLACK comes from the event's configuration bank. The block holds up to four events waiting for the output, which covers every sink behaviour at SLACK of 63 or less.
+An event is committed once its header is presented, and a committed event is always completed. When the previous event still holds the link at S, the event is presented in the first cycle after the previous event's last word is accepted, provided that cycle is at most S + SLACK. Otherwise it is dropped whole. The drop is taken at the clock edge that ends cycle S + SLACK - 1 when the previous event still holds the link after that edge, since the event can then no longer be presented by S + SLACK. Such a late event follows the previous one with no idle cycle, so ``out_tvalid`` then stays high across the boundary. A drop sets the sticky OUTPUT_DROP bit, adds one to DROP_COUNT, and adds one to the drops field of the next emitted header. SLACK comes from the event's configuration bank. The block holds up to four events waiting for the output, which covers every sink behaviour at SLACK of 63 or less.
 
 Events reach the output in close order and are resolved in that order, so only the oldest waiting event can be presented or dropped. When the banks of neighbouring events have different SLACK, a later event whose deadline passes while an earlier one still waits is dropped once the earlier one is resolved, and its drop counts in the next header after it in event order.
 

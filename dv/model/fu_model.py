@@ -1240,7 +1240,11 @@ class FuModel:
                 if record.stall == record.slack + 1:
                     self.set_sticky(FLAG_OUTPUT_STALL, cycle, cycle + STICKY_WINDOW_OUTPUT)
         # Events resolve in close order, so only the oldest waiting one can drop.
-        while self.queue and cycle >= self.queue[0].schedule + self.queue[0].slack:
+        # The drop is taken at the edge that ends S + SLACK - 1 while the link
+        # is still held, because the event can then no longer be presented by
+        # S + SLACK.
+        while (self.queue and self.current is not None
+               and cycle >= self.queue[0].schedule + self.queue[0].slack - 1):
             waiting = self.queue.pop(0)
             self.drops += 1
             self.set_sticky(FLAG_OUTPUT_DROP, cycle, cycle + STICKY_WINDOW_OUTPUT)

@@ -310,7 +310,7 @@ class ScheduleTest(unittest.TestCase):
                          [second + fm.LATENCY + 1, third + fm.LATENCY])
         self.assertEqual(bench.handshakes[1][1] >> 34 & 0xFF, 1)
         self.assertEqual(bench.model.events[1].fate, "dropped")
-        self.assertEqual(bench.model.events[1].end, second + fm.LATENCY)
+        self.assertEqual(bench.model.events[1].end, second + fm.LATENCY - 1)
         self.assertEqual(bench.read(fm.DROP_COUNT).data, 1)
         self.assertEqual(bench.read(fm.EVENT_COUNT).data, 2)
         sticky = bench.read(fm.STICKY)
