@@ -44,12 +44,12 @@ build_testbench() {
   local sources rtl_files arguments stamp="$build/verilator/arguments.txt"
   shopt -s nullglob
   rtl_files=$(grep -v -E '^\s*($|#|//|[-+])' rtl/fu.f)
-  sources=(rtl/fu.f rtl/include/*.vh dv/checkers/*.sv dv/tb/*.sv dv/tb/*.svh dv/coverage/*.sv $rtl_files)
+  sources=(rtl/fu.f rtl/include/*.vh dv/checkers/*.sv dv/formal/*_sva.sv dv/tb/*.sv dv/tb/*.svh dv/coverage/*.sv $rtl_files)
   arguments=(--binary --timing --assert -Wall -Wno-fatal -j 2
     --coverage-line --coverage-user
     --x-assign unique --x-initial unique
     -Irtl/include -Idv/tb -f rtl/fu.f
-    dv/checkers/*.sv dv/tb/fu_tb_if.sv dv/tb/fu_tb_pkg.sv dv/tb/fu_tb_logger.sv dv/tb/tb_top.sv
+    dv/checkers/*.sv dv/formal/*_sva.sv dv/tb/fu_tb_if.sv dv/tb/fu_tb_pkg.sv dv/tb/fu_tb_logger.sv dv/tb/tb_top.sv
     dv/tb/fu_tb_cover.sv dv/coverage/fu_tb_cover_bind.sv
     --top-module tb_top --Mdir "$build/verilator" -o Vtb_top)
   if [ -x "$simulator" ] && [ "$(cat "$stamp" 2>/dev/null)" = "${arguments[*]}" ]; then

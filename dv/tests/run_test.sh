@@ -36,11 +36,11 @@ build_testbench() {
     return 1
   fi
   rtl_files=$(grep -v -E '^\s*($|#|//|[-+])' "$filelist")
-  sources=("$filelist" rtl/include/*.vh dv/checkers/*.sv dv/tb/*.sv dv/tb/*.svh $rtl_files)
+  sources=("$filelist" rtl/include/*.vh dv/checkers/*.sv dv/formal/*_sva.sv dv/tb/*.sv dv/tb/*.svh $rtl_files)
   arguments=(--binary --timing --assert -Wall -Wno-fatal -j 2
     --x-assign unique --x-initial unique
     -Irtl/include -Idv/tb -f "$filelist"
-    dv/checkers/*.sv dv/tb/fu_tb_if.sv dv/tb/fu_tb_pkg.sv dv/tb/fu_tb_logger.sv dv/tb/tb_top.sv
+    dv/checkers/*.sv dv/formal/*_sva.sv dv/tb/fu_tb_if.sv dv/tb/fu_tb_pkg.sv dv/tb/fu_tb_logger.sv dv/tb/tb_top.sv
     --top-module tb_top --Mdir "$build/verilator" -o Vtb_top)
   if [ -x "$simulator" ] && [ "$(cat "$stamp" 2>/dev/null)" = "${arguments[*]}" ]; then
     local stale=0 file

@@ -1,0 +1,234 @@
+// =============================================================================
+// fu_formal_csr_sva.sv
+// Register file properties as concurrent assertions
+// =============================================================================
+
+module fu_formal_csr_sva (
+    input wire         clk,
+    input wire         rst_n,
+    input wire [ 15:0] apb_paddr,
+    input wire         apb_psel,
+    input wire         apb_penable,
+    input wire         apb_pwrite,
+    input wire [ 31:0] apb_pwdata,
+    input wire [  3:0] apb_pstrb,
+    input wire [ 31:0] apb_prdata,
+    input wire         apb_pready,
+    input wire         apb_pslverr,
+    input wire         in_bank_latch,
+    input wire         out_retire,
+    input wire         out_retire_bank,
+    input wire         csr_enable,
+    input wire         csr_active_bank,
+    input wire [603:0] csr_config_bank0,
+    input wire [603:0] csr_config_bank1,
+    input wire [  3:0] busy_count0,
+    input wire [  3:0] busy_count1,
+    input wire         swap_pending,
+    input wire         gain_apb_read0,
+    input wire         gain_apb_read1,
+    input wire         logistic_apb_read0,
+    input wire         logistic_apb_read1,
+    input wire         write_gain,
+    input wire         write_logistic,
+    input wire         target_bank
+);
+
+  // ---------------------------------------------------------------------------
+  // Address map from the register tables
+  // ---------------------------------------------------------------------------
+  wire        access = apb_psel && apb_penable;
+  wire [12:0] offset = apb_paddr[12:0];
+  wire        aligned = (apb_paddr[1:0] == 2'b00);
+  wire        bank0_window = (apb_paddr[15:13] == 3'b010);
+  wire        bank1_window = (apb_paddr[15:13] == 3'b100);
+  wire        bank_window = bank0_window || bank1_window;
+  wire        target1 = bank1_window;
+  wire        control_window = (apb_paddr < 16'h0020);
+  wire        mode_block = (offset >= 13'h100) && (offset < 13'h1C0) && (offset[5:0] <= 6'h20);
+  wire        bank_register = bank_window && ((offset <= 13'h018) || mode_block);
+  wire        gain_table = bank_window && (offset >= 13'h400) && (offset < 13'h500);
+  wire        logistic_table = bank_window && (offset >= 13'h1000);
+  wire        table_entry = gain_table || logistic_table;
+  wire        mapped = aligned && (control_window || bank_register || table_entry);
+  wire        table_read = mapped && table_entry && !apb_pwrite;
+  wire        bank_write = mapped && (bank_register || table_entry) && apb_pwrite;
+  wire        control_write = mapped && apb_pwrite && (apb_paddr == 16'h0000) && apb_pstrb[0];
+  wire        status_read = mapped && !apb_pwrite && (apb_paddr == 16'h0004);
+  wire        done = apb_pready;
+
+  // ---------------------------------------------------------------------------
+  // Bank model
+  // ---------------------------------------------------------------------------
+  reg  [ 3:0] flight0;
+  reg  [ 3:0] flight1;
+  reg         model_enable;
+  reg         model_active;
+  reg         model_pending;
+
+  wire        busy0 = (flight0 != 0);
+  wire        busy1 = (flight1 != 0);
+  wire        idle = !model_enable && !busy0 && !busy1;
+  wire        writable0 = idle || (model_active && !model_pending && !busy0);
+  wire        writable1 = idle || (!model_active && !model_pending && !busy1);
+  wire        target_writable = target1 ? writable1 : writable0;
+  wire        target_busy = target1 ? busy1 : busy0;
+  wire        swap_request = done && !apb_pslverr && control_write && apb_pwdata[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight0       <= 4'd0;
+      flight1       <= 4'd0;
+      model_enable  <= 1'b0;
+      model_active  <= 1'b0;
+      model_pending <= 1'b0;
+    end else begin
+      flight0 <= flight0 + {3'd0, in_bank_latch && !model_active}
+                         - {3'd0, out_retire && !out_retire_bank};
+      flight1 <= flight1 + {3'd0, in_bank_latch && model_active}
+                         - {3'd0, out_retire && out_retire_bank};
+      if (done && !apb_pslverr && control_write) begin
+        model_enable <= apb_pwdata[0];
+      end
+      if (swap_request && idle) begin
+        model_active <= !model_active;
+      end else if (in_bank_latch && model_pending) begin
+        model_active <= !model_active;
+      end
+      if (swap_request && !idle) begin
+        model_pending <= 1'b1;
+      end else if (in_bank_latch) begin
+        model_pending <= 1'b0;
+      end
+    end
+  end
+
+  reg write0_allowed_q;
+  reg write1_allowed_q;
+  reg table_read_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write0_allowed_q <= 1'b0;
+      write1_allowed_q <= 1'b0;
+      table_read_q     <= 1'b0;
+    end else begin
+      write0_allowed_q <= done && !apb_pslverr && bank_write && !target1 && writable0;
+      write1_allowed_q <= done && !apb_pslverr && bank_write && target1 && writable1;
+      table_read_q     <= access && table_read && !apb_pready;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Busy counts and bank control
+  // ---------------------------------------------------------------------------
+  a_retire_has_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_retire |-> (out_retire_bank ? busy1 : busy0));
+
+  a_busy0_count :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_count0 == flight0);
+
+  a_busy1_count :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_count1 == flight1);
+
+  a_status_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && status_read
+      |-> apb_prdata[4:0] == {!busy0 && !busy1, busy1, busy0, model_pending, model_active});
+
+  a_enable_model :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_enable == model_enable);
+
+  a_active_model :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_active_bank == model_active);
+
+  a_pending_model :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_pending == model_pending);
+
+  // ---------------------------------------------------------------------------
+  // Writes only to writable banks
+  // ---------------------------------------------------------------------------
+  a_bank0_changes_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      csr_config_bank0
+  ) |-> write0_allowed_q);
+
+  a_bank1_changes_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      csr_config_bank1
+  ) |-> write1_allowed_q);
+
+  a_refused_write_errors :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && bank_write && !target_writable |-> apb_pslverr);
+
+  a_allowed_write_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && bank_write && target_writable
+      |-> apb_pslverr == (table_entry && !(gain_table ? (apb_pstrb[1:0] == 2'b11) : apb_pstrb[0])));
+
+  a_table_write_writable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_gain || write_logistic
+      |-> done && !apb_pslverr && bank_write && target_bank == target1 && target_writable);
+
+  // ---------------------------------------------------------------------------
+  // Table reads of a busy bank
+  // ---------------------------------------------------------------------------
+  a_busy0_no_table_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gain_apb_read0 || logistic_apb_read0 |-> !busy0);
+
+  a_busy1_no_table_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gain_apb_read1 || logistic_apb_read1 |-> !busy1);
+
+  a_busy_table_read_errors :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && table_read && target_busy |-> apb_pslverr);
+
+  // ---------------------------------------------------------------------------
+  // APB completion
+  // ---------------------------------------------------------------------------
+  a_ready_in_access :
+  assert property (@(posedge clk) apb_pready |-> access);
+
+  a_ready_not_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !apb_pready);
+
+  a_error_with_ready :
+  assert property (@(posedge clk) apb_pslverr |-> apb_pready);
+
+  a_unmapped_errors :
+  assert property (@(posedge clk) disable iff (!rst_n) done && !mapped |-> apb_pslverr);
+
+  a_error_reads_zero :
+  assert property (@(posedge clk) apb_pslverr |-> apb_prdata == 32'd0);
+
+  a_write_reads_zero :
+  assert property (@(posedge clk) done && apb_pwrite |-> apb_prdata == 32'd0);
+
+  a_register_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !table_read |-> apb_pready);
+
+  a_table_read_first_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && table_read && !table_read_q && !target_busy |-> !apb_pready);
+
+  a_table_read_busy_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && table_read && !table_read_q && target_busy |-> apb_pready && apb_pslverr);
+
+  a_table_read_second_done :
+  assert property (@(posedge clk) disable iff (!rst_n) access && table_read_q |-> apb_pready);
+
+  a_bank_register_read_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && !apb_pwrite && mapped && bank_register |-> !apb_pslverr);
+
+  wire unused_bits = &{1'b0, apb_pwdata[31:2], apb_pstrb[3:2]};
+
+endmodule
+
+bind fu_csr fu_formal_csr_sva u_formal_sva (.*);

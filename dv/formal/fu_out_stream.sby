@@ -1,0 +1,26 @@
+# =============================================================================
+# fu_out_stream.sby
+# Output stream rules by k-induction
+# =============================================================================
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --allow-use-before-declare -I . fu_ram_1r1w.v fu_out.v fu_formal_out.sv --top fu_formal_out -G CANDIDATES=4 -G CHECK_FRAMING=0 -G CHECK_ORDER=0
+prep -top fu_formal_out
+memory_map
+opt -fast
+
+[files]
+rtl/fu_ram_1r1w.v
+rtl/fu_out.v
+rtl/include/fu_defaults.vh
+rtl/include/fu_fields.vh
+rtl/include/fu_descriptor.vh
+rtl/include/fu_schedule.vh
+rtl/include/fu_csr_map.vh
+dv/formal/fu_formal_out.sv
