@@ -10,7 +10,7 @@ INCLUDE    := rtl/include
 TOP        := fu_top
 REDUCED    := -GTRACKS=8 -GHADRONIC=6 -GEM=4 -GMUONS=2
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top accuracy accuracy-model throughput coverage synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top accuracy accuracy-model throughput coverage formal mutants synth pnr clean
 
 all: lint elab test
 
@@ -65,11 +65,18 @@ throughput:
 coverage:
 	bash dv/coverage/run_coverage.sh $(BUILD)
 
+formal:
+	bash dv/formal/run_formal.sh $(BUILD)/formal
+
+mutants:
+	bash dv/mutants/run_mutants.sh $(BUILD) -j $(JOBS)
+
 # -----------------------------------------------------------------------------
 # Synthesis and layout
 # -----------------------------------------------------------------------------
 synth:
-	bash syn/synth.sh $(BUILD)/synth
+	bash syn/synth.sh $(BUILD)/synth/hierarchical
+	FU_SYNTH_FLATTEN=1 bash syn/synth.sh $(BUILD)/synth/flat
 
 pnr:
 	bash syn/orfs/run_pnr.sh $(BUILD)/pnr

@@ -16,6 +16,7 @@ export FU_SYNTH_OUT
 export FU_SYNTH_SDC=${FU_SYNTH_SDC:-$root/syn/fu_top.sdc}
 export FU_SYNTH_PERIOD=${FU_SYNTH_PERIOD:-2353}
 export FU_SYNTH_SLANG_ARGS=${FU_SYNTH_SLANG_ARGS:-}
+export FU_SYNTH_FLATTEN=${FU_SYNTH_FLATTEN:-0}
 
 fail() {
   echo "synth: $*" >&2
@@ -54,14 +55,27 @@ for lib in "$lib_dir"/fakeram*.lib "$lib_dir"/fakeregfile*.lib; do
   macros+=(--macro "$(basename "$lib" .lib)")
 done
 report_status=0
+# The run with unit boundaries gives the per-unit figures and the timing. The
+# flattened run gives the total that is judged against the cell targets.
+judge=()
+[ "$FU_SYNTH_FLATTEN" = 1 ] || judge=(--informational)
 python3 "$root/syn/synth_report.py" --stat "$FU_SYNTH_OUT/stat.json" --top "$FU_SYNTH_TOP" \
   --seq-lib "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "${macros[@]}" \
-  --out "$FU_SYNTH_OUT/report.txt" >/dev/null || report_status=$?
+  --out "$FU_SYNTH_OUT/report.txt" "${judge[@]}" >/dev/null || report_status=$?
 [ -s "$FU_SYNTH_OUT/report.txt" ] || fail "no report written"
 
 # -----------------------------------------------------------------------------
 # Timing
 # -----------------------------------------------------------------------------
+if [ "$FU_SYNTH_FLATTEN" = 1 ]; then
+  # The flattened netlist loses the reset synchronizer boundary that the
+  # timing run needs, so its timing comes from the run with unit boundaries.
+  echo "setup_slack_ps   not measured in the flattened run" >>"$FU_SYNTH_OUT/report.txt"
+  echo "synthesis_seconds $synth_seconds" >>"$FU_SYNTH_OUT/report.txt"
+  cat "$FU_SYNTH_OUT/report.txt"
+  exit "$report_status"
+fi
+
 start=$(date +%s)
 sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$FU_SYNTH_OUT/sta.log" 2>&1 ||
   fail "sta failed, see $FU_SYNTH_OUT/sta.log"

@@ -49,10 +49,15 @@ setattr -unset init
 hierarchy -check -top $top
 
 # Units below the top keep their boundary, so the report can count them.
-set units [tee -q -s result.string select -list-mod $top/t:* %M]
-foreach unit $units {
-  if {![rtlil::has_attr -mod $unit liberty_cell] && ![rtlil::has_attr -mod $unit blackbox]} {
-    setattr -mod -set keep_hierarchy 1 $unit
+# The hierarchical run keeps unit boundaries for the per-unit figures. The
+# flattened run optimizes across them, as the layout flow does, and gives the
+# total that is compared with the cell target.
+if {$::env(FU_SYNTH_FLATTEN) == 0} {
+  set units [tee -q -s result.string select -list-mod $top/t:* %M]
+  foreach unit $units {
+    if {![rtlil::has_attr -mod $unit liberty_cell] && ![rtlil::has_attr -mod $unit blackbox]} {
+      setattr -mod -set keep_hierarchy 1 $unit
+    }
   }
 }
 

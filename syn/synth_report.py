@@ -39,6 +39,8 @@ def main():
     parser.add_argument("--seq-lib", required=True)
     parser.add_argument("--macro", action="append", default=[])
     parser.add_argument("--out", required=True)
+    parser.add_argument("--informational", action="store_true",
+                        help="report the limits without judging them (run with unit boundaries kept)")
     arguments = parser.parse_args()
 
     flops, latches = sequential_cells(arguments.seq_lib)
@@ -118,6 +120,8 @@ def main():
     failed = False
     for name, value, limit in checks:
         result = "PASS" if value < limit else "FAIL"
+        if arguments.informational:
+            result = "not judged, unit boundaries kept"
         failed |= result == "FAIL"
         lines.append("%-16s %9d %2s %9d %s" % (name, value, "<", limit, result))
 
