@@ -57,6 +57,7 @@ HEADER = """\
 # included.
 """
 COLUMNS = ("id", "file", "line", "class", "operator", "old", "new", "test")
+DRAWN_COLUMNS = COLUMNS[:-1]
 
 # -----------------------------------------------------------------------------
 # Line classification
@@ -860,7 +861,7 @@ def read_table(path):
     return rows
 
 
-def draw(seed, count, root, candidates_path=None, taken=(), first_id=1, log=sys.stderr):
+def draw(seed, count, root, candidates_path=None, taken=(), first_id=1, log=sys.stderr, only_class=None):
     sources, candidates = collect(root)
     if candidates_path:
         with open(candidates_path, "w") as stream:
@@ -880,6 +881,11 @@ def draw(seed, count, root, candidates_path=None, taken=(), first_id=1, log=sys.
 
     per_class = count // 2
     class_count = {"control": 0, "data": 0}
+    if only_class is not None:
+        # A later draw that replaces rows of one class keeps the half split
+        per_class = count
+        class_count = {"control": count, "data": count}
+        class_count[only_class] = 0
     unit_count = {unit: 0 for unit in UNITS + ("ram",)}
     for row in taken:
         unit = unit_of(pathlib.PurePath(row["file"]).name)
@@ -900,7 +906,7 @@ def draw(seed, count, root, candidates_path=None, taken=(), first_id=1, log=sys.
         after = dict(unit_count)
         after[unit] += 1
         need = sum(max(0, UNIT_MINIMUM - after[name]) for name in UNITS)
-        if need > count - len(drawn) - 1:
+        if only_class is None and need > count - len(drawn) - 1:
             continue
         source = sources[relative]
         operator, new = mutate(source, number, seed)
@@ -926,8 +932,8 @@ def draw(seed, count, root, candidates_path=None, taken=(), first_id=1, log=sys.
     return drawn
 
 
-def format_rows(rows):
-    return "".join("\t".join(row[column] for column in COLUMNS) + "\n" for row in rows)
+def format_rows(rows, columns=COLUMNS):
+    return "".join("\t".join(row[column] for column in columns) + "\n" for row in rows)
 
 
 def main():
@@ -938,17 +944,29 @@ def main():
     parser.add_argument("--candidates", help="write the candidate lines and their class here")
     parser.add_argument("--add", action="store_true",
                         help="append a new draw to the existing table, skipping lines already in it")
+    parser.add_argument("--class", dest="only_class", choices=("control", "data"),
+                        help="with --add, draw lines of this class only")
     parser.add_argument("--check", action="store_true",
                         help="draw again with the default seed and compare with the committed table")
     arguments = parser.parse_args()
 
     if arguments.check:
-        committed = read_table(TABLE)
-        first = [row for row in committed][:COUNT]
+        committed = {row["id"]: row for row in read_table(TABLE)}
         drawn = draw(SEED, COUNT, ROOT, arguments.candidates)
-        if format_rows(first) != format_rows(drawn):
+        # Rows that did not build have left the table. A row's test may be
+        # changed after a run, the drawn mutant may not.
+        kept = [row for row in drawn if row["id"] in committed]
+        first = [committed[row["id"]] for row in kept]
+        for row in drawn:
+            if row["id"] not in committed:
+                print("draw: %s of the first draw has left the table" % row["id"])
+        if format_rows(first, DRAWN_COLUMNS) != format_rows(kept, DRAWN_COLUMNS):
             print("draw: committed table differs from the draw of seed %s" % SEED)
             return 1
+        drawn = kept
+        for row, fresh in zip(first, drawn):
+            if row["test"] != fresh["test"]:
+                print("draw: %s runs %s, the draw chose %s" % (row["id"], row["test"], fresh["test"]))
         print("draw: committed table matches the draw of seed %s" % SEED)
         return 0
 
@@ -956,8 +974,9 @@ def main():
     for row in existing:
         if "\t" in row["old"] or "\t" in row["new"]:
             raise SystemExit("draw: tab in table text")
+    first_id = max([int(row["id"][1:]) for row in existing] + [0]) + 1
     drawn = draw(arguments.seed, arguments.count, ROOT, arguments.candidates, taken=existing,
-                 first_id=len(existing) + 1)
+                 first_id=first_id, only_class=arguments.only_class)
     with open(arguments.output, "w") as stream:
         stream.write(HEADER)
         stream.write("\t".join(COLUMNS) + "\n")

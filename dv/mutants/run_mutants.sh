@@ -8,6 +8,7 @@
 # The build folder defaults to build/ at the repository root, jobs to 4.
 # MUTANT_TIME_LIMIT sets the wall-clock limit per run in seconds (default
 # three times the test's run on the unchanged copy, at least 300 s).
+# PROOF_TIME_LIMIT sets the limit of one eqy proof (default 1800 s).
 
 set -u -o pipefail
 
@@ -142,12 +143,20 @@ if [ ${#ids[@]} -eq 0 ]; then
   exit 1
 fi
 
+# At most two waivers, each with a reason
 declare -A waived
+waiver_error=""
 if [ -f "$waivers" ]; then
-  while IFS=$'\t' read -r id _; do
+  while IFS=$'\t' read -r id reason; do
     case "$id" in ''|\#*|id) continue ;; esac
+    [ -z "${reason// /}" ] && waiver_error="$waiver_error $id has no reason,"
     waived[$id]=1
   done <"$waivers"
+fi
+[ ${#waived[@]} -gt 2 ] && waiver_error="$waiver_error ${#waived[@]} waivers where two are allowed,"
+if [ -n "$waiver_error" ]; then
+  echo "mutants: waivers.tsv:${waiver_error%,}"
+  exit 1
 fi
 
 # Jobs are started in the background, at most $jobs at a time
@@ -232,8 +241,35 @@ sys.exit(4)
 EOF
 }
 
+# A survivor with dv/mutants/<id>.eqy is checked by that proof. gold/rtl is
+# the unchanged copy and gate/rtl the mutant copy. Prints proved, not_proved
+# or error.
+prove_mutant() {
+  local id=$1 folder=$work/$1/eqy status
+  if ! command -v eqy >/dev/null; then
+    echo "eqy not found" >"$work/$id/eqy.log"
+    echo error
+    return
+  fi
+  rm -rf "$folder"
+  mkdir -p "$folder/gold" "$folder/gate"
+  cp -a "$baseline/source/rtl" "$folder/gold/"
+  cp -a "$work/$id/source/rtl" "$folder/gate/"
+  cp "$repository/dv/mutants/$id.eqy" "$folder/"
+  (cd "$folder" && timeout --kill-after=30 "${PROOF_TIME_LIMIT:-1800}" eqy -f -j 2 "$id.eqy") \
+    >"$work/$id/eqy.log" 2>&1
+  status=$?
+  if [ $status -eq 0 ] && grep -q "Successfully proved designs equivalent" "$work/$id/eqy.log"; then
+    echo proved
+  elif grep -q "Could not prove equivalence" "$work/$id/eqy.log"; then
+    echo not_proved
+  else
+    echo error
+  fi
+}
+
 mutant_one() {
-  local id=$1 test=${row_test[$1]} folder=$work/$1 start result status
+  local id=$1 test=${row_test[$1]} folder=$work/$1 start result status proof
   make_copy "$folder/source"
   apply_mutant "$folder/source" "$id"
   status=$?
@@ -248,6 +284,11 @@ mutant_one() {
       fail) result=killed ;;
       pass) result=survived ;;
     esac
+  fi
+  rm -f "$folder/proof"
+  if [ "$result" = survived ] && [ -f "$repository/dv/mutants/$id.eqy" ]; then
+    proof=$(prove_mutant "$id")
+    echo "$proof" >"$folder/proof"
   fi
   echo "$result $(($(date +%s) - start))" >"$folder/result"
   printf 'mutant %s %s:%s %s %s\n' "$id" "${row_file[$id]}" "${row_line[$id]}" "$test" "${result//_/ }"
@@ -274,9 +315,15 @@ for id in "${ids[@]}"; do
       ;;
     survived)
       survived=$((survived + 1))
-      if [ -n "${waived[$id]:-}" ]; then
+      proof=none
+      [ -f "$work/$id/proof" ] && read -r proof <"$work/$id/proof"
+      if [ "$proof" = proved ]; then
+        echo "mutants: $id survived, proved equivalent by dv/mutants/$id.eqy"
+      elif [ -n "${waived[$id]:-}" ]; then
         echo "mutants: $id survived, waived in dv/mutants/waivers.tsv"
+        [ "$proof" != none ] && echo "mutants: $id proof ${proof//_/ }, see $work/$id/eqy.log"
       else
+        [ "$proof" != none ] && echo "mutants: $id proof ${proof//_/ }, see $work/$id/eqy.log"
         unwaived+=("$id")
       fi
       ;;

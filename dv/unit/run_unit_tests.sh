@@ -15,6 +15,7 @@ mkdir -p "$1"
 build_root=$(cd "$1" && pwd)
 build=$build_root/unit
 seed=${SEED:-1}
+units=" ${UNITS:-link puppi sort ram} "
 jobs=2
 passed=0
 failed=0
@@ -40,10 +41,19 @@ for tool in verilator python3; do
   fi
 done
 
+# UNITS selects some of the testbenches, an unknown name fails
+for unit in $units; do
+  case "$unit" in
+    link | puppi | sort | ram) ;;
+    *) result "$unit" FAIL "unknown unit in UNITS" ;;
+  esac
+done
+
 # -----------------------------------------------------------------------------
 # Linker, PUPPI and sorter testbenches
 # -----------------------------------------------------------------------------
 for unit in link puppi sort; do
+  [[ "$units" == *" $unit "* ]] || continue
   unit_build=$build/$unit
   mkdir -p "$unit_build/cases"
 
@@ -101,7 +111,9 @@ done
 # -----------------------------------------------------------------------------
 # RAM wrapper testbench
 # -----------------------------------------------------------------------------
-if [ -f dv/unit/run_ram_tb.sh ]; then
+if [[ "$units" != *" ram "* ]]; then
+  :
+elif [ -f dv/unit/run_ram_tb.sh ]; then
   mkdir -p "$build"
   if FU_BUILD_DIR=$build_root bash dv/unit/run_ram_tb.sh >"$build/ram.log" 2>&1; then
     result ram_wrappers PASS ""

@@ -5,23 +5,19 @@ Fusilier-PF is a fixed-latency particle-flow and PUPPI pile-up correlator for on
 ## Block diagram
 
 ```
-             +-------+  lanes, tracks  +---------+  per-track results  +---------+  neutral list
- track ----->|       |---------------->| fu_link |----------+--------->| fu_esum |-------------+
- hadronic -->|       |                 +---------+          |          +---------+             |
- em -------->| fu_in |  cluster records                     |                                  v
- muon ------>|       |------------------------------------->(fu_esum)  +-------+  references +----------+
- vertex ---->|       |                                      +--------->| fu_pv |------------>| fu_puppi |
-             +-------+                                                 +-------+             +----------+
-                 |                                                        | charged keys         | neutral keys
-                 |                                                        v                      v
-                 |  bank latch   +--------+                           +---------------------------------+
- apb <---------->+-------------->| fu_csr |--> irq                    |             fu_sort             |
-                                 +--------+                           +---------------------------------+
-                                  configuration banks,                             | sorted indices
-                                  gain and logistic tables                         v
-                                                                              +--------+
-                                                                              | fu_out |--> out
-                                                                              +--------+
+            +-------+     +---------+     +---------+     +----------+     +---------+     +--------+
+ track ---->|       |---->| fu_link |--+->| fu_esum |---->| fu_puppi |---->|         |     |        |
+ hadronic ->|       |     +---------+  |  +---------+     +----------+     |         |     |        |
+ em ------->| fu_in |                  |                    ^              | fu_sort |---->| fu_out |--> out
+ muon ----->|       |------------------|-> clusters         | references   |         |     |        |
+ vertex --->|       |                  |  +---------+       |              |         |     |        |
+            +-------+                  +->|  fu_pv  |-------+--------------+         |     |        |
+                |                         +---------+        charged keys  +---------+     +--------+
+                | bank latch                                                                   | retire
+                v                                                                              |
+ apb <---->+--------+ configuration banks and tables to every unit                             |
+           | fu_csr |<-----------------------------------------------------------------------+
+           +--------+--> irq
 ```
 
 Every unit runs a fixed program per event, whatever the occupancy, and hands the event on at a fixed offset. The only flow control is at the output port. doc/microarchitecture.rst gives the schedule and the stores.
