@@ -36,10 +36,10 @@ Every unit runs a fixed program per event, whatever the occupancy, and hands the
 The test command, as CI runs it, is
 
 ```
-make lint elab test
+make lint elab test coverage formal mutants
 ```
 
-It needs Verilator 5, Yosys with read_slang, slang, Python 3 with NumPy, and gcc on the path. The targets are listed below.
+It needs Verilator 5, Yosys with read_slang and eqy, SymbiYosys, slang, Python 3 with NumPy, and gcc on the path. The targets are listed below.
 
 | Target | What it runs |
 |---|---|
@@ -49,6 +49,9 @@ It needs Verilator 5, Yosys with read_slang, slang, Python 3 with NumPy, and gcc
 | test-top | The top-level suite of dv/tests/tests.list against the bit-exact model |
 | accuracy | PUPPI weights of the RTL against the NumPy float model on pile-up samples |
 | throughput | 10,000 back-to-back events, every one compared with the model, latency measured |
+| coverage | Line and branch coverage of the RTL over the suite, and the test plan's cover points |
+| formal | SymbiYosys proofs at small sizes, listed in doc/formal.rst |
+| mutants | The 30 deliberate one-line RTL bugs of dv/mutants/mutants.tsv, each run against its test |
 | synth | Yosys synthesis for ASAP7 with RAM macros, and slow-corner timing with OpenSTA |
 | pnr | The OpenROAD flow on the reduced build (not run in CI) |
 
@@ -57,20 +60,40 @@ It needs Verilator 5, Yosys with read_slang, slang, Python 3 with NumPy, and gcc
 * Barrel, endcap and forward modes, and header-only mode 3, switched per event at the full rate.
 * Input framing with the header marker, range and span checks, phi wrap, overlap tagging, the pending-frame close rule and every input error of the error table.
 * Linking with 20 dR² lanes in two passes, muon arbitration, saturating cluster sums, calibration by gain table, neutral truncation by rank, vertex association by eta band.
-* PUPPI weights from 16 pair units with a reciprocal table, a 24-bit saturating sum, a log2 table and a per-mode logistic table.
+* PUPPI weights from 16 pair units with a reciprocal table, a 24-bit saturating sum, a log2 table and a per-mode logistic table indexed to the nearest step.
 * Sorting and merge-truncate to 32 candidates, end-aligned output at a fixed latency, the SLACK drop rule and OUTPUT_STALL.
-* APB registers with two configuration banks, bank swap at an event boundary, busy tracking, sticky status, interrupt and counters.
+* APB registers with two configuration banks, bank swap at an event boundary, busy tracking, sticky status, interrupt and counters, and a C register header.
 
 ## Measured results
 
+Each figure below names the make target that measured it.
+
 | Figure | Result | Target | Make target |
 |---|---|---|---|
-| Events checked bit-exact in the throughput run | 10,000 of 10,000, closes 63 cycles apart | 10,000 at one per 63 cycles | throughput |
-| Latency from last input word to last output word | 296 cycles on every event, every mode | one value, at most 300 | throughput |
-| PUPPI weights within 2/256 of the float model | see below | at least 99% | accuracy |
-| Synthesized cells, macros excluded | see below | under 120,000 | synth |
-| Flip-flops | see below | under 25,000 | synth |
+| Events checked bit-exact at one close every 63 cycles | 10,000 of 10,000 | 10,000 | throughput |
+| Latency from last input word to last output word | 296 cycles on every event and mode | one value, at most 300 | throughput |
+| PUPPI weights within 2/256 of the NumPy float model | ACCURACY_RTL | at least 99% of neutrals | accuracy |
+| Synthesized cells, flattened, macros excluded | 114,347 | under 120,000 | synth |
+| Flip-flops, flattened | 12,804 | under 25,000 | synth |
+| Cells with unit boundaries kept | 121,586 (fu_puppi 54,803, fu_link 19,894, fu_sort 19,321) | not judged | synth |
+| Worst setup slack at 425 MHz, slow corner, before layout | +138 ps | 0 or more | synth |
+| RAM macros | 23 fakeregfile_128x64, 7 fakeregfile_64x64, 3 fakeregfile_32x46 | | synth |
+| Line and branch coverage of the RTL | COVERAGE_FIGURES | 90% | coverage |
+| Formal proofs | FORMAL_FIGURES | | formal |
+| Mutants | 28 killed, 1 proved equivalent by eqy, 1 waived with its reason | every mutant killed or proved equivalent, at most two waived | mutants |
+
+The cell total that is judged comes from the flattened synthesis, which optimizes across unit boundaries as the layout flow does. The run that keeps unit boundaries gives the per-unit split and the timing. Its timing uses an ideal clock and no wire load, and leaves out the unbuffered reset net.
+
+The accuracy figure depends on the logistic table that software programs. The accuracy run uses a logistic of 38 index steps width at LOGISTIC_SHIFT 2, and its report lists the fraction for steeper and flatter tables.
 
 ## Known issues
 
-To be filled.
+* No layout has been run. ``make pnr`` and ``syn/orfs/config.mk`` are written for the reduced build (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) but were not run, so routing, DRC, two-corner timing with port delays and the gate-level start from X in Icarus are not shown.
+* The synthesis timing is before layout. With wires, clock tree and reset buffering the +138 ps slack will shrink, and the worst path runs from the APB address through the register read multiplexer to apb_prdata.
+* fu_puppi takes 54,803 cells with unit boundaries kept, above the plan's share of about 45,000. The total meets the target only in the flattened run.
+* The reference model requires the enable bit only in cycle C of a close, while the RTL requires it in C and C + 2, as the datasheet states. No test clears enable within that window.
+* The datasheet leaves the cycle at which a sticky bit rises loose, so the checker accepts a window (8 cycles after an input error, the event latency for event errors, 2 cycles for output errors).
+* Formal proofs cover fu_out framing, fu_csr bank rules, one fu_in frame tracker and the sorter block at small key widths. The fu_out order proof is bounded at 70 cycles and reaches no drop. There are no proofs of fu_link, fu_esum, fu_pv or fu_puppi.
+* The else arms of the charged-list presence test in fu_sort are never taken in the suite and are not excluded from coverage.
+* fu_ram_1p has no instance in the design. It is tested by its own unit testbench only.
+* The reduced build keeps the full schedule. Some limits stay fixed there (32 kept neutrals, 30 forward references, EM cluster numbers from 20), and PAIR_UNITS below 16 moves puppi_done earlier.
