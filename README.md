@@ -72,19 +72,19 @@ Each figure below names the make target that measured it.
 |---|---|---|---|
 | Events checked bit-exact at one close every 63 cycles | 10,000 of 10,000 | 10,000 | throughput |
 | Latency from last input word to last output word | 296 cycles on every event and mode | one value, at most 300 | throughput |
-| PUPPI weights within 2/256 of the NumPy float model | ACCURACY_RTL | at least 99% of neutrals | accuracy |
+| PUPPI weights within 2/256 of the NumPy float model | 100.0% of 5,987 emitted neutrals in 600 pile-up events, no miss | at least 99% of neutrals | accuracy |
 | Synthesized cells, flattened, macros excluded | 114,347 | under 120,000 | synth |
 | Flip-flops, flattened | 12,804 | under 25,000 | synth |
 | Cells with unit boundaries kept | 121,586 (fu_puppi 54,803, fu_link 19,894, fu_sort 19,321) | not judged | synth |
 | Worst setup slack at 425 MHz, slow corner, before layout | +138 ps | 0 or more | synth |
 | RAM macros | 23 fakeregfile_128x64, 7 fakeregfile_64x64, 3 fakeregfile_32x46 | | synth |
-| Line and branch coverage of the RTL | COVERAGE_FIGURES | 90% | coverage |
-| Formal proofs | FORMAL_FIGURES | | formal |
+| Line and branch coverage of the RTL, exclusions with reasons | 100.0% of lines, 99.7% of branches, all 81 cover points hit | 90% | coverage |
+| Formal proofs | 7 of 7 pass, 5 unbounded or by induction, 2 bounded (depths 28 and 70) | | formal |
 | Mutants | 28 killed, 1 proved equivalent by eqy, 1 waived with its reason | every mutant killed or proved equivalent, at most two waived | mutants |
 
 The cell total that is judged comes from the flattened synthesis, which optimizes across unit boundaries as the layout flow does. The run that keeps unit boundaries gives the per-unit split and the timing. Its timing uses an ideal clock and no wire load, and leaves out the unbuffered reset net.
 
-The accuracy figure depends on the logistic table that software programs. The accuracy run uses a logistic of 38 index steps width at LOGISTIC_SHIFT 2, and its report lists the fraction for steeper and flatter tables.
+The accuracy figure depends on the logistic table that software programs. The accuracy run uses a logistic of 38 index steps width at LOGISTIC_SHIFT 2. Its report also gives the integer model against the float model for other tables, from 98.7% at a width of 16 steps to 100% at widths of 28 to 50.
 
 ## Known issues
 
@@ -95,5 +95,6 @@ The accuracy figure depends on the logistic table that software programs. The ac
 * The datasheet leaves the cycle at which a sticky bit rises loose, so the checker accepts a window (8 cycles after an input error, the event latency for event errors, 2 cycles for output errors).
 * Formal proofs cover fu_out framing, fu_csr bank rules, one fu_in frame tracker and the sorter block at small key widths. The fu_out order proof is bounded at 70 cycles and reaches no drop. There are no proofs of fu_link, fu_esum, fu_pv or fu_puppi.
 * The else arms of the charged-list presence test in fu_sort are never taken in the suite and are not excluded from coverage.
+* A logistic table steeper than about 20 index steps at LOGISTIC_SHIFT 2 misses the accuracy target in the model comparison (98.7% at 16 steps). Software should spread the steep part of the table over at least that many entries.
 * fu_ram_1p has no instance in the design. It is tested by its own unit testbench only.
 * The reduced build keeps the full schedule. Some limits stay fixed there (32 kept neutrals, 30 forward references, EM cluster numbers from 20), and PAIR_UNITS below 16 moves puppi_done earlier.
