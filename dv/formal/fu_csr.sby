@@ -15,6 +15,7 @@ prep -top fu_formal_csr
 
 [files]
 rtl/fu_ram_1r1w.v
+rtl/include/fu_ram_choice.vh
 rtl/fu_csr_mode_fields.v
 rtl/fu_csr.v
 rtl/include/fu_defaults.vh

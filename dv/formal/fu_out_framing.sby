@@ -16,6 +16,7 @@ opt -fast
 
 [files]
 rtl/fu_ram_1r1w.v
+rtl/include/fu_ram_choice.vh
 rtl/fu_out.v
 rtl/include/fu_defaults.vh
 rtl/include/fu_fields.vh

@@ -22,7 +22,7 @@ sources=(
   dv/checkers/fu_ram_1r1w_checker.sv
   dv/unit/fu_ram_tb.sv
 )
-common=(--binary --timing --assert -Wall --timescale 1ns/1ps -j 2 --top-module fu_ram_tb)
+common=(--binary --timing --assert -Wall --timescale 1ns/1ps -j 2 -Irtl/include --top-module fu_ram_tb)
 
 # -----------------------------------------------------------------------------
 # Builds
