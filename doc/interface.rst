@@ -123,11 +123,12 @@ Vertex   25:16      z0 of vertex 1
 Vertex   26         valid of vertex 1
 ======== ========== =========================== ====================================
 
-Reserved bits are bits 62:50 of a track word, bits 62:37 of a hadronic or muon word, bits 62:36 of an EM word and bits 62:27 of a vertex word. 
+Reserved bits are bits 62:50 of a track word, bits 62:37 of a hadronic or muon word, bits 62:36 of an EM word and bits 62:27 of a vertex word.
+
 Input contract
 --------------
 
-A source that keeps the rules below gets every event processed. The block checks each rule and section 10 gives what it does when one is broken.
+A source that keeps the rules below gets every event processed. The block checks each rule and section 9 gives what it does when one is broken.
 
 * Every link sends one frame per event, with the same event ID on all five links.
 * No link starts the frame of event k+1 before every link has ended its frame of event k.
@@ -158,7 +159,7 @@ Range checks and region-local conversion
 
 An object word is out of range when a reserved bit is set, when eta or phi equals -512 (10'h200), or, for a track, when z0 equals -512. A vertex word is out of range when a reserved bit is set. Out-of-range words are discarded and flag RANGE.
 
-Coordinates are converted with the offsets of the sending link in the configuration bank of the event (section 8). The sums use signed arithmetic wide enough not to overflow.
+Coordinates are converted with the offsets of the sending link in the configuration bank of the event (section 7). The sums use signed arithmetic wide enough not to overflow.
 
 * local_eta = eta + eta_offset
 * p = phi + phi_offset, then local_phi = p - 1440 if p >= 720, p + 1440 if p < -720, and p otherwise
@@ -255,7 +256,7 @@ Bits   Field       Meaning
 ====== =========== ==================================================
 63     header      Always 1
 41:34  drops       Events dropped at the output since the previous header, saturating at 255
-33:25  flags       Event error flags (section 10)
+33:25  flags       Event error flags (section 9)
 24:19  count       Candidate words that follow, 0 to 32
 18     bank        Configuration bank of the event
 17:16  mode        Event mode
@@ -293,26 +294,30 @@ Whenever one event's words are held with ``out_tvalid`` high and ``out_tready`` 
 Event close
 ===========
 
-Each link keeps at most one complete frame that has not closed (pending). An event closes when all five links hold pending frames with the same event ID and the enable bit is set in cycles C and C + 2. C is the cycle of the last word that completed the set. Any word from cycle C + 1 on belongs to the next frames. A header in cycle C on another link replaces that link's pending frame at once, so the set is not complete and no close happens. The close is accepted, or discarded, with the clock edge that ends cycle C + 3. The bank tag, a pending swap, the busy state and DISCARD_COUNT change at that edge, and an APB access completing at or before it sees the state before the close.
+Each link keeps at most one complete frame that has not closed (pending). An event closes when all five links hold pending frames with the same event ID and the enable bit is set in cycle C. C is the cycle of the last word that completed the set. Any word from cycle C + 1 on belongs to the next frames. A header in cycle C on another link replaces that link's pending frame at once, so the set is not complete and no close happens. The close is accepted, or discarded, with the clock edge that ends cycle C + 3. The bank tag, a pending swap, the busy state and DISCARD_COUNT change at that edge, and an APB access completing at or before it sees the state before the close.
+
+The enable bit is sampled in cycle C only. A write completing in cycle C changes the bit at the edge that ends C, after the sample, so clearing the bit in cycle C or later never stops a close, and setting it in cycle C is too late for one.
 
 An event whose C is less than 63 cycles after the C of the previous accepted event is discarded whole. DISCARD_COUNT advances and the next accepted event flags DISCARD. The first close after reset is never discarded this way. The spacing counts across a period with the enable bit clear.
 
-A pending frame is discarded, and the next accepted event flags FRAMING, in two cases. A header arriving on a link replaces that link's pending frame. When pending frames hold different IDs, every pending frame with an ID older than another pending ID is discarded, where ID a is older than ID b when (b - a) mod 65,536 lies in 1 to 32,767. A header word arriving inside an open frame (a lost ``tlast``) discards the partial frame, flags FRAMING in the same way, and starts the new frame. Object words outside any frame are discarded without a flag.
+A pending frame is discarded, and the next accepted event flags FRAMING, in two cases. A header arriving on a link replaces that link's pending frame. When pending frames hold different IDs, every pending frame with an ID older than another pending ID is discarded, where ID a is older than ID b when (b - a) mod 65,536 lies in 1 to 32,767. A header word arriving inside an open frame (a lost ``tlast``) discards the partial frame, flags FRAMING in the same way, and starts the new frame. Object words outside any frame are discarded without a flag. A FRAMING or DISCARD flag caused by a word in cycle W goes to the first event accepted with C later than W, so an error caused by the last word of a close is flagged in the next event.
 
 Configuration banks
 ===================
 
 Every value that the datapath reads for an event sits in one of two configuration banks. The active bank is the bank of the event now arriving. At each accepted close the event is tagged with the active bank, and a pending swap then makes the other bank active for the next event. A bank is busy while any event tagged with it has not yet left the output or been dropped. An event retires with the clock edge after the one at which its last word is accepted or at which it is dropped. The busy state, EMPTY, EVENT_COUNT and DROP_COUNT change at that edge.
 
-A write to a bank register or table returns PSLVERR and changes nothing unless the bank is writable. A bank is writable when the block is disabled and no event is in flight, or when it is neither the active bank nor busy and no swap is pending. An APB read of a table returns PSLVERR when the bank is busy. Register reads of either bank are always allowed.
+The block is idle when the enable bit is clear, no event is in flight and no accepted close is under way. A close is under way from cycle C + 1 to cycle C + 3, before its effects at the edge that ends C + 3, so an APB access completing in those cycles never finds the block idle.
 
-While the enable bit is clear and no event is in flight, a swap request takes effect at once. Otherwise it stays pending until the next accepted close. Setting the enable bit, which is a write that changes ENABLE from 0 to 1, discards every open and pending frame, including a frame whose header is sampled at the edge that completes the enable write, and each link then waits for its next header. While the enable bit is clear, frames are tracked and no event closes. Framing errors found then still set the sticky bit and flag the first accepted event after enable.
+A write to a bank register or table returns PSLVERR and changes nothing unless the bank is writable. A bank is writable when the block is idle, or when it is neither the active bank nor busy and no swap is pending. An APB read of a table returns PSLVERR when the bank is busy. Register reads of either bank are always allowed.
+
+While the block is idle, a swap request takes effect at once. Otherwise it stays pending until the next accepted close. Setting the enable bit, which is a write that changes ENABLE from 0 to 1, discards every open and pending frame, including a frame whose header is sampled at the edge that completes the enable write, and each link then waits for its next header. While the enable bit is clear, frames are tracked and no event closes. Framing errors found then still set the sticky bit and flag the first accepted event after enable.
 
 When two requests meet in one cycle the outcome is as follows.
 
 * An APB write and an accepted close in the same cycle: the write is checked against the state before the close. The outcome is the same as after it, because a close changes only the active bank, and only while a swap is pending, when every bank write is refused.
 * A swap request and an accepted close in the same cycle: the swap is pending after that close and applies at the next one.
-* Clearing the enable bit in the cycle of an accepted close: the event closes.
+* Clearing the enable bit in cycle C of an accepted close or later: the event closes. The block is not idle until the edge that ends C + 3, so a write to the active bank is refused and a swap request becomes pending. A swap completing in C + 1 or C + 2 applies at this close, and one completing in C + 3 at the next accepted close.
 * A write and the retire of the bank's last event in the same cycle: the write sees the bank busy and is refused.
 
 Registers
@@ -333,7 +338,7 @@ Address Name          Type Fields
 ======= ============= ==== ========================================================
 0x0000  CONTROL       RW   0 ENABLE, 1 SWAP (write 1 requests a swap, reads as swap pending)
 0x0004  STATUS        RO   0 ACTIVE_BANK, 1 SWAP_PENDING, 2 BANK0_BUSY, 3 BANK1_BUSY, 4 EMPTY
-0x0008  STICKY        W1C  10:0 sticky error bits (section 10)
+0x0008  STICKY        W1C  10:0 sticky error bits (section 9)
 0x000C  IRQ_ENABLE    RW   10:0 interrupt enables, one per sticky bit
 0x0010  EVENT_COUNT   RO   Events emitted, wrapping at 2^32
 0x0014  DROP_COUNT    RO   Events dropped at the output, wrapping
@@ -412,6 +417,49 @@ Bit Name              Cause
 9   OUTPUT_DROP       Sticky only, an event was dropped at the output
 10  OUTPUT_STALL      Sticky only, one event was held by the sink more than SLACK cycles
 === ================= ============================================================
+
+Sticky bit and counter timing
+-----------------------------
+
+Every sticky bit rises, and every counter advances, at a clock edge fixed by the port traffic. A change at the edge that ends cycle E is seen by an APB read completing in cycle E + 1 or later, and ``irq`` follows it from cycle E + 1. A W1C write to STICKY that completes in cycle E clears the bits set before that edge, so a bit that rises at the same edge stays set.
+
+The edges are given from the following cycles.
+
+* W is the cycle in which the word that causes an input error is on its link.
+* C is the close cycle of section 6, the cycle of the last word of the set.
+* A is the cycle in which the last word of an event is accepted at the output.
+* D is the drop cycle of section 5.3, at whose end an event is dropped.
+* H is the cycle in which one event has been held with ``out_tvalid`` high and ``out_tready`` low for SLACK + 1 cycles in total.
+
+The sticky bits rise at the edges listed below.
+
+=== ================= =============== ==========================================================================
+Bit Name              Edge that ends  Cause cycle
+=== ================= =============== ==========================================================================
+0   CAPACITY          W + 4           W of the object word beyond the capacity, or of a vertex object word after the kept one
+1   RANGE             W + 4           W of the word out of range or outside the span
+2   FRAMING           W + 3           W of the header that replaces a pending frame or arrives inside an open frame, or of the last word of the frame whose completion leaves an older pending frame
+3   MODE              C + 3           C of the accepted event
+4   DISCARD           C + 3           C of the discarded close
+5   NO_VERTEX         C + 45          C of the accepted event
+6   NEUTRAL_TRUNC     C + 120         C of the accepted event
+7   CANDIDATE_TRUNC   C + 244         C of the accepted event
+8   PUPPI_SATURATE    C + 221         C of the accepted event
+9   OUTPUT_DROP       D + 1           D of the dropped event
+10  OUTPUT_STALL      H + 1           H of the held event
+=== ================= =============== ==========================================================================
+
+CAPACITY, RANGE and FRAMING rise for every word that causes them, whether or not its event is accepted, and also while the enable bit is clear. An object word outside any frame raises nothing. The span check of a word in cycle W uses the bank that is active in cycle W + 2, which for a word of an accepted event is the bank of that event. The event errors rise at the cycle in which the unit that finds them handles the event, at the offsets above for every size parameter except PAIR_UNITS below 16, which brings PUPPI_SATURATE earlier. They rise for every accepted event whose header carries the flag, including an event later dropped at the output. A reset clears every sticky bit and cancels every rise still to come.
+
+The counters advance at the edges listed below. EVENT_COUNT and DROP_COUNT advance at the retire edge of section 7.
+
+============= =============== =================================
+Counter       Edge that ends  Cause cycle
+============= =============== =================================
+EVENT_COUNT   A + 1           A of the emitted event
+DROP_COUNT    D + 1           D of the dropped event
+DISCARD_COUNT C + 3           C of the discarded close
+============= =============== =================================
 
 Reset
 =====

@@ -96,7 +96,7 @@ The notes below give the choices inside each unit that a reader of the RTL needs
 fu_in
 -----
 
-A word on the ports in cycle C is registered in C+1. Framing and the basic field checks run in C+1, the offset add and phi wrap in C+2, and the span, core and capacity checks in C+3, with the store write at the end of C+3. The close is decided in C+2 from the five frame trackers (``fu_in_frame``), so ``in_bank_latch`` is high in C+3 and ``in_close`` in C+4. Conversion reads the active bank one cycle before the span check, so the first word of the next event is converted with the bank that the close latched. The 63-cycle spacing is counted from the last accepted close and survives a disabled period.
+A word on the ports in cycle C is registered in C+1. Framing and the basic field checks run in C+1, the offset add and phi wrap in C+2, and the span, core and capacity checks in C+3, with the store write at the end of C+3. The close is decided in C+2 from the five frame trackers (``fu_in_frame``) and the enable bit of cycle C, so ``in_bank_latch`` is high in C+3 and ``in_close`` in C+4. ``in_closing`` is high in C+2 and C+3 of an accepted close and keeps fu_csr from treating the block as idle before the latch, because the enable bit may be cleared after C. Header errors are registered once so that they meet the older-ID check in C+2, and the vertex link errors once so that they leave in the stage of the object link errors, so each input error reaches fu_csr at one offset from its word. Conversion reads the active bank one cycle before the span check, so the first word of the next event is converted with the bank that the close latched. The 63-cycle spacing is counted from the last accepted close and survives a disabled period.
 
 fu_link
 -------

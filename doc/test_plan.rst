@@ -9,7 +9,7 @@ Verification design
 
 Every top-level test drives ``fu_top`` from the SystemVerilog testbench in ``dv/tb``. Behavioral models of the track-finder, calorimeter and vertex links play one scenario file each, an APB host programs both configuration banks and issues the test's register accesses, and a sink model applies the test's tready profile. The scenario file is written by ``dv/tests/gen_cases.py`` from a test definition in ``dv/tests/cases`` and the recipe that it names, so a test is fixed by its recipe and seed.
 
-The testbench writes a log of every input word, APB transfer, reset edge, tready change, output word and irq change. The checker ``dv/model/fu_check.py`` replays that log through the bit-exact transaction-level model and compares every output word, every APB read and the irq level with the model. The model is written from the interface datasheet alone. A test passes when every event and transfer matches and the model saw the number of closes that the test expects.
+The testbench writes a log of every input word, APB transfer, reset edge, tready change, output word and irq change. The checker ``dv/model/fu_check.py`` replays that log through the bit-exact transaction-level model and compares every output word, every APB read and the irq level in every cycle with the model, so a sticky bit that rises a cycle early or late fails. The model is written from the interface datasheet alone. A test passes when every event and transfer matches and the model saw the number of closes that the test expects.
 
 Bound SystemVerilog checkers in ``dv/checkers`` carry the handshake, FIFO and schedule assertions of every unit, and they run in every test. The hardest units (linker, PUPPI and sorter) also have unit testbenches whose expected values come from the same model, and the RAM wrappers have a random testbench against behavioral references.
 
@@ -146,6 +146,12 @@ The tests below break the input contract, stall the sink and reset the block in 
      - A stall past SLACK on the last event before a gap, so OUTPUT_STALL is set without a drop.
    * - enable_mid_frame
      - The enable bit set while frames are open and pending.
+   * - enable_close_offsets
+     - The enable bit cleared by a write completing in each cycle from C - 1 to C + 3 of a close, then set in each of those cycles with every frame a lone header in C, so the event closes exactly when the bit is set in C.
+   * - enable_close_idle
+     - Enable cleared in C, then one swap request or one write to the active bank completing in C + 2 or C + 3, with no event in flight. The same accesses after enable is cleared in C - 1, where no close happens and the block is idle.
+   * - sticky_rise_cycles
+     - Every sticky bit raised alone with only its IRQ_ENABLE bit set, so the irq edge gives the cycle of the rise: capacity and range on an object link and on the vertex link, a lost and a replaced frame, a lone header in C after an open frame whose FRAMING goes to the next event, an older pending ID, a header-only event whose vertex header is the last word and the barrel events around it, stalls of SLACK and SLACK + 1 cycles, and drops. DISCARD_COUNT, DROP_COUNT and EVENT_COUNT are read in three cycles around each edge.
    * - reset_mid_traffic, reset_mid_traffic_seed2
      - Resets mid-frame on each link while an earlier event is being emitted, and during APB transfers.
    * - reset_near_close

@@ -25,6 +25,7 @@ module fu_csr #(
     output wire        apb_pslverr,
 
     input wire        in_bank_latch,
+    input wire        in_closing,
     input wire        in_discard,
     input wire        out_retire,
     input wire        out_retire_bank,
@@ -109,7 +110,7 @@ module fu_csr #(
   wire busy0 = (busy_count0 != {BUSY_WIDTH{1'b0}});
   wire busy1 = (busy_count1 != {BUSY_WIDTH{1'b0}});
   wire pipeline_empty = ~busy0 & ~busy1;
-  wire idle_writable = ~csr_enable & pipeline_empty;
+  wire idle_writable = ~csr_enable & pipeline_empty & ~in_closing;
   wire bank0_writable = idle_writable | (csr_active_bank & ~swap_pending & ~busy0);
   wire bank1_writable = idle_writable | (~csr_active_bank & ~swap_pending & ~busy1);
   wire target_writable = target_bank ? bank1_writable : bank0_writable;

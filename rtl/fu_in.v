@@ -41,6 +41,7 @@ module fu_in #(
     esum_em_read_address,
     esum_em_read_bank,
     in_bank_latch,
+    in_closing,
     in_close,
     in_discard,
     in_descriptor,
@@ -130,6 +131,7 @@ module fu_in #(
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [SLOT_WIDTH-1:0] esum_em_read_bank;
   output reg in_bank_latch;
+  output wire in_closing;
   output reg in_close;
   output reg in_discard;
   output reg [DESC_WIDTH-1:0] in_descriptor;
@@ -286,16 +288,20 @@ module fu_in #(
                     & (frame_id[3*EVENT_ID_WIDTH+:EVENT_ID_WIDTH] == close_id_s2)
                     & (frame_id[4*EVENT_ID_WIDTH+:EVENT_ID_WIDTH] == close_id_s2);
 
-  // The block must be enabled when the last word is on the ports and when the
-  // close is decided two cycles later, so an enable edge never closes a stale
-  // set and fu_csr sees the enable bit high in the cycle before the latch.
-  assign close_now_s2 = (&frame_pending) & ids_equal_s2 & enable_s2 & csr_enable;
+  // The enable bit is sampled with the last word, so an enable edge never
+  // closes a set that the enable flush discards.
+  assign close_now_s2 = (&frame_pending) & ids_equal_s2 & enable_s2;
 
   // The spacing counts from the last accepted close even across an enable
   // edge, because the units downstream serve one event per 63 cycles.
   wire close_early_s2 = (since_count < SINCE_LIMIT);
   wire close_accept_s2 = close_now_s2 & ~close_early_s2;
   wire close_discard_s2 = close_now_s2 & close_early_s2;
+
+  // The enable bit may be cleared after C, so fu_csr must not see the block
+  // idle from the close decision to the latch. A write cannot complete in
+  // C + 1 after the one that cleared enable in C, because APB has a setup cycle.
+  assign in_closing = close_accept_s2 | in_bank_latch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,8 +321,19 @@ module fu_in #(
   reg event_framing_s3;
   reg event_discard_s3;
   reg [EVENT_ID_WIDTH-1:0] close_id_s3;
+  reg header_error_s2;
 
-  wire framing_error_s2 = (|frame_error_s1) | (|frame_drop_s2);
+  // A header error is registered once, so that it meets the older-ID check
+  // in the same stage and a word of cycle C flags the next event.
+  wire framing_error_s2 = header_error_s2 | (|frame_drop_s2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_error_s2 <= 1'b0;
+    end else begin
+      header_error_s2 <= |frame_error_s1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -646,6 +663,19 @@ module fu_in #(
   wire vertex_keep_s2 = vertex_accept_s2 & ~vertex_have;
   wire vertex_capacity_error_s2 = vertex_accept_s2 & vertex_have;
   wire vertex_range_error_s2 = vertex_object_s2 & vertex_invalid_s2;
+  reg vertex_capacity_error_s3;
+  reg vertex_range_error_s3;
+
+  // Status in the same stage as the object links
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vertex_capacity_error_s3 <= 1'b0;
+      vertex_range_error_s3    <= 1'b0;
+    end else begin
+      vertex_capacity_error_s3 <= vertex_capacity_error_s2;
+      vertex_range_error_s3    <= vertex_range_error_s2;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -679,6 +709,11 @@ module fu_in #(
       vertex1_z <= vertex_data_s2[VERTEX_Z1_LSB+:Z0_WIDTH];
     end
   end
+
+  // A vertex header that is the last word of the set reaches vertex_mode only
+  // at the end of the close decision cycle.
+  wire [MODE_WIDTH-1:0] close_mode_s2 = vertex_start_s2 ? vertex_data_s2[HEADER_MODE_LSB+:MODE_WIDTH]
+                                                        : vertex_mode;
 
   // ---------------------------------------------------------------------------
   // Event slots
@@ -888,12 +923,12 @@ module fu_in #(
 
   assign status_detect[FLAG_CAPACITY] = track_capacity_error_s3 | hadronic_capacity_error_s3
                                   | em_capacity_error_s3 | muon_capacity_error_s3
-                                  | vertex_capacity_error_s2;
+                                  | vertex_capacity_error_s3;
   assign status_detect[FLAG_RANGE] = track_range_error_s3 | hadronic_range_error_s3
                                | em_range_error_s3 | muon_range_error_s3
-                               | vertex_range_error_s2;
+                               | vertex_range_error_s3;
   assign status_detect[FLAG_FRAMING] = framing_error_s2;
-  assign status_detect[FLAG_MODE] = close_accept_s2 & (vertex_mode == MODE_RESERVED);
+  assign status_detect[FLAG_MODE] = close_accept_s2 & (close_mode_s2 == MODE_RESERVED);
   assign status_detect[FLAG_DISCARD] = close_discard_s2;
   assign status_detect[STATUS_WIDTH-1:FLAG_NO_VERTEX] = {STATUS_WIDTH - FLAG_NO_VERTEX{1'b0}};
 

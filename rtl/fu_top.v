@@ -85,6 +85,7 @@ module fu_top #(
   wire [          WEIGHT_WIDTH-1:0] csr_logistic_read_data;
 
   wire                              in_bank_latch;
+  wire                              in_closing;
   wire                              in_close;
   wire                              in_discard;
   wire [            DESC_WIDTH-1:0] in_descriptor;
@@ -222,6 +223,7 @@ module fu_top #(
       .esum_em_read_address      (esum_em_read_address),
       .esum_em_read_bank         (esum_em_read_bank),
       .in_bank_latch             (in_bank_latch),
+      .in_closing                (in_closing),
       .in_close                  (in_close),
       .in_discard                (in_discard),
       .in_descriptor             (in_descriptor),
@@ -481,6 +483,7 @@ module fu_top #(
       .apb_pready                 (apb_pready),
       .apb_pslverr                (apb_pslverr),
       .in_bank_latch              (in_bank_latch),
+      .in_closing                 (in_closing),
       .in_discard                 (in_discard),
       .out_retire                 (out_retire),
       .out_retire_bank            (out_retire_bank),

@@ -10,6 +10,7 @@ module fu_csr_checker (
     input logic       apb_pready,
     input logic       apb_pslverr,
     input logic       in_bank_latch,
+    input logic       in_closing,
     input logic       out_retire,
     input logic       out_retire_bank,
     input logic       csr_enable,
@@ -45,13 +46,21 @@ module fu_csr_checker (
   // ---------------------------------------------------------------------------
   // Bank accounting
   // ---------------------------------------------------------------------------
-  // Enable may be cleared in the close cycle, one cycle before the latch.
+  // The enable bit is sampled with the last word, three cycles before the latch.
   property no_latch_while_disabled;
-    @(posedge clk) disable iff (!rst_n) in_bank_latch |-> (csr_enable || $past(
-        csr_enable
-    ));
+    @(posedge clk) disable iff (!rst_n) in_bank_latch |-> $past(
+        csr_enable, 3
+    );
   endproperty
   assert property (no_latch_while_disabled);
+
+  // The event is tagged with the bank that was active at its close decision.
+  property bank_steady_while_closing;
+    @(posedge clk) disable iff (!rst_n) in_closing && !in_bank_latch |=> $stable(
+        csr_active_bank
+    );
+  endproperty
+  assert property (bank_steady_while_closing);
 
   property retire_has_event;
     @(posedge clk) disable iff (!rst_n)
@@ -96,6 +105,7 @@ bind fu_csr fu_csr_checker u_checker (
     .apb_pready                (apb_pready),
     .apb_pslverr               (apb_pslverr),
     .in_bank_latch             (in_bank_latch),
+    .in_closing                (in_closing),
     .out_retire                (out_retire),
     .out_retire_bank           (out_retire_bank),
     .csr_enable                (csr_enable),

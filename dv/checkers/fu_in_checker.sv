@@ -143,21 +143,13 @@ module fu_in_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       in_close && close_seen |-> close_age >= EVENT_INTERVAL);
 
-  // The block is enabled when the last word is on the ports and when the
-  // close is decided, three and one cycles before the latch.
+  // The block is enabled when the last word is on the ports, three cycles
+  // before the latch.
   a_latch_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) in_bank_latch |-> $past(
-      csr_enable
-  ) && $past(
-      csr_enable, 3
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) in_bank_latch |-> $past(csr_enable, 3));
 
   a_discard_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) in_discard |-> $past(
-      csr_enable
-  ) && $past(
-      csr_enable, 3
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) in_discard |-> $past(csr_enable, 3));
 
   a_discard_status :
   assert property (@(posedge clk) disable iff (!rst_n) in_status_set[FLAG_DISCARD] == in_discard);
@@ -253,11 +245,15 @@ module fu_in_checker #(
       && (!esum_em_read_enable || esum_em_read_address < EM));
 
   // Conversion reads the bank one cycle ahead of the store write, so a stored
-  // object never sees the active bank change in between.
+  // object never sees the active bank change in between. A swap while the
+  // block is disabled takes effect at once, and the frames then arriving are
+  // discarded by the enable write that comes before any close.
   a_conversion_bank_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_write_enable || hadronic_write_enable || em_write_enable || muon_write_s3
-      |-> csr_active_bank == $past(
+      (track_write_enable || hadronic_write_enable || em_write_enable || muon_write_s3)
+      && $past(
+      csr_enable
+  ) |-> csr_active_bank == $past(
       csr_active_bank
   ));
 

@@ -16,6 +16,7 @@ module fu_formal_csr #(
     input wire [ 3:0] apb_pstrb,
     input wire [ 2:0] apb_pprot,
     input wire        in_bank_latch,
+    input wire        in_closing,
     input wire        in_discard,
     input wire        out_retire,
     input wire        out_retire_bank,
@@ -63,6 +64,7 @@ module fu_formal_csr #(
       .apb_pready                 (apb_pready),
       .apb_pslverr                (apb_pslverr),
       .in_bank_latch              (in_bank_latch),
+      .in_closing                 (in_closing),
       .in_discard                 (in_discard),
       .out_retire                 (out_retire),
       .out_retire_bank            (out_retire_bank),
@@ -197,7 +199,7 @@ module fu_formal_csr #(
   // ---------------------------------------------------------------------------
   // Enable, active bank and swap from the bank rules
   // ---------------------------------------------------------------------------
-  wire        idle = ~model_enable & ~busy0 & ~busy1;
+  wire        idle = ~model_enable & ~busy0 & ~busy1 & ~in_closing;
   wire        writable0 = idle | (model_active & ~model_pending & ~busy0);
   wire        writable1 = idle | (~model_active & ~model_pending & ~busy1);
   wire        target_writable = target1 ? writable1 : writable0;

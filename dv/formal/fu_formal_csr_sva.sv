@@ -16,6 +16,7 @@ module fu_formal_csr_sva (
     input wire         apb_pready,
     input wire         apb_pslverr,
     input wire         in_bank_latch,
+    input wire         in_closing,
     input wire         out_retire,
     input wire         out_retire_bank,
     input wire         csr_enable,
@@ -68,7 +69,7 @@ module fu_formal_csr_sva (
 
   wire        busy0 = (flight0 != 0);
   wire        busy1 = (flight1 != 0);
-  wire        idle = !model_enable && !busy0 && !busy1;
+  wire        idle = !model_enable && !busy0 && !busy1 && !in_closing;
   wire        writable0 = idle || (model_active && !model_pending && !busy0);
   wire        writable1 = idle || (!model_active && !model_pending && !busy1);
   wire        target_writable = target1 ? writable1 : writable0;

@@ -226,14 +226,13 @@ class Checker:
             if entry.irq is not None:
                 observed_irq = entry.irq
 
-            possible = model.irq_possible(cycle)
-            if observed_irq not in possible:
+            expected_irq = model.irq_value(cycle)
+            if observed_irq != expected_irq:
                 if not irq_mismatch:
-                    self.fail(None, "irq cycle %d: seen %d, expected %d" % (cycle, observed_irq, min(possible)))
+                    self.fail(None, "irq cycle %d: seen %d, expected %d" % (cycle, observed_irq, expected_irq))
                 irq_mismatch = True
             else:
                 irq_mismatch = False
-                model.irq_observe(cycle, observed_irq)
 
             apb = None
             if entry.apb is not None:

@@ -62,11 +62,20 @@ FLAG_NAMES = ("CAPACITY", "RANGE", "FRAMING", "MODE", "DISCARD", "NO_VERTEX",
               "NEUTRAL_TRUNC", "CANDIDATE_TRUNC", "PUPPI_SATURATE",
               "OUTPUT_DROP", "OUTPUT_STALL")
 
-# The specification gives no cycle for a sticky bit to rise after its cause.
-# The checker accepts the rise anywhere in these windows (cycles after cause).
-STICKY_WINDOW_INPUT  = 8
-STICKY_WINDOW_EVENT  = LATENCY
-STICKY_WINDOW_OUTPUT = 2
+# An input word is range-checked with the bank active this many cycles later
+CONVERSION_DELAY     = 2
+
+# A sticky bit rises at the edge that ends its cause cycle plus these
+STICKY_DELAY_FRAMING = 3
+STICKY_DELAY_OBJECT  = 4
+STICKY_DELAY_CLOSE   = 3
+STICKY_DELAY_OUTPUT  = 1
+STICKY_DELAY_EVENT   = {
+    FLAG_NO_VERTEX:       45,
+    FLAG_NEUTRAL_TRUNC:   120,
+    FLAG_PUPPI_SATURATE:  221,
+    FLAG_CANDIDATE_TRUNC: 244,
+}
 
 LOG2_TABLE = (
     0, 1, 3, 4, 6, 7, 8, 10, 11, 12, 13, 15, 16, 17, 18, 19,
@@ -798,77 +807,6 @@ def compute_event(event_id, mode, frames, config, sizes, bank=0, carried_flags=0
 
 
 # -----------------------------------------------------------------------------
-# Sticky bits with uncertain set cycles
-# -----------------------------------------------------------------------------
-
-class StickyBit:
-    """One sticky bit whose set cycle is known only within a window.
-
-    A window [low, high] means the bit is set at some edge in it. An optional
-    window (left by a W1C that fell inside it) may also never set the bit.
-    A value sampled at edge t sees sets at edges up to t - 1.
-    """
-
-    def __init__(self):
-        self.value = 0
-        self.windows = []
-
-    def reset(self):
-        self.value = 0
-        self.windows = []
-
-    def add(self, low, high):
-        self.windows.append([low, high, False])
-
-    def fold(self, cycle):
-        remaining = []
-        for window in self.windows:
-            if not window[2] and window[1] <= cycle - 1:
-                self.value = 1
-            else:
-                remaining.append(window)
-        self.windows = remaining
-
-    def possible(self, cycle):
-        self.fold(cycle)
-        if self.value:
-            return {1}
-        if any(window[0] <= cycle - 1 for window in self.windows):
-            return {0, 1}
-        return {0}
-
-    def clear(self, cycle):
-        self.fold(cycle)
-        self.value = 0
-        remaining = []
-        for low, high, optional in self.windows:
-            if high < cycle:
-                continue
-            if low < cycle:
-                remaining.append([cycle, high, True])
-            else:
-                remaining.append([low, high, optional])
-        self.windows = remaining
-
-    def observe(self, cycle, value):
-        self.fold(cycle)
-        if value:
-            self.value = 1
-            return
-        remaining = []
-        for low, high, optional in self.windows:
-            if high <= cycle - 1:
-                continue
-            remaining.append([max(low, cycle), high, optional])
-        self.windows = remaining
-
-    def boundaries(self):
-        for low, high, _ in self.windows:
-            yield low + 1
-            yield high + 1
-
-
-# -----------------------------------------------------------------------------
 # Cycle model
 # -----------------------------------------------------------------------------
 
@@ -957,7 +895,9 @@ class FuModel:
         self.event_count = 0
         self.drop_count = 0
         self.discard_count = 0
-        self.sticky = [StickyBit() for _ in range(STICKY_BITS)]
+        self.sticky = 0
+        self.sticky_sets = {}
+        self.arrivals = []
         self.links = {link: LinkTracker() for link in LINKS}
         self.carried_flags = 0
         self.last_close = None
@@ -1003,64 +943,40 @@ class FuModel:
             for record in self.queue:
                 candidates.append(max(cycle + 1, record.schedule))
                 candidates.append(max(cycle + 1, record.schedule + record.slack))
-        for bit in self.sticky:
-            bit.fold(cycle)
-            for boundary in bit.boundaries():
-                if boundary > cycle:
-                    candidates.append(boundary)
         return min(candidates) if candidates else None
 
     # Sticky bits and interrupt
-    def set_sticky(self, bit, low, high):
-        self.sticky[bit].add(low, high)
-        self.wake(low + 1)
-        self.wake(high + 1)
+    def set_sticky(self, bit, edge):
+        """The sticky bit rises at the clock edge that ends cycle `edge`."""
+        self.sticky_sets[edge] = self.sticky_sets.get(edge, 0) | (1 << bit)
+        self.wake(edge)
+        self.wake(edge + 1)
 
-    def irq_possible(self, cycle):
-        values = set()
-        definite = False
-        uncertain = False
-        for bit in range(STICKY_BITS):
-            if not (self.irq_enable >> bit) & 1:
-                continue
-            possible = self.sticky[bit].possible(cycle)
-            if possible == {1}:
-                definite = True
-            elif possible == {0, 1}:
-                uncertain = True
-        if definite:
-            return {1}
-        if uncertain:
-            return {0, 1}
-        return {0}
+    def sticky_rise(self, last_edge):
+        """Takes every set due at edges up to `last_edge` into STICKY."""
+        for edge in [edge for edge in self.sticky_sets if edge <= last_edge]:
+            self.sticky |= self.sticky_sets.pop(edge)
 
-    def irq_observe(self, cycle, value):
-        enabled = [bit for bit in range(STICKY_BITS) if (self.irq_enable >> bit) & 1]
-        if value == 0:
-            for bit in enabled:
-                self.sticky[bit].observe(cycle, 0)
-            return
-        candidates = [bit for bit in enabled if 1 in self.sticky[bit].possible(cycle)]
-        if len(candidates) == 1:
-            self.sticky[candidates[0]].observe(cycle, 1)
+    def sticky_value(self, cycle):
+        """STICKY as read by an access completing at `cycle`."""
+        self.sticky_rise(cycle - 1)
+        return self.sticky
 
-    def sticky_expect(self, cycle):
-        value = 0
-        dont_care = 0
-        for bit in range(STICKY_BITS):
-            possible = self.sticky[bit].possible(cycle)
-            if possible == {1}:
-                value |= 1 << bit
-            elif possible == {0, 1}:
-                dont_care |= 1 << bit
-        return value, dont_care
+    def irq_value(self, cycle):
+        """irq as sampled at the edge that ends `cycle`."""
+        return int(self.sticky_value(cycle) & self.irq_enable != 0)
 
     # Bank state
     def busy(self, bank):
         return any(record.bank == bank for record in self.in_flight)
 
+    def idle(self):
+        """Disabled, no event in flight and no accepted close waiting for its latch."""
+        closing = any(not discarded for _, _, _, _, discarded in self.latches)
+        return not self.enable and not self.in_flight and not closing
+
     def writable(self, bank):
-        if not self.enable and not self.in_flight:
+        if self.idle():
             return True
         return bank != self.active_bank and not self.busy(bank) and not self.swap_pending
 
@@ -1081,19 +997,13 @@ class FuModel:
             return expect, None
         if address < 0x20:
             if write:
-                idle = not self.enable and not self.in_flight
-                action = ("control", address, data, strobes, idle)
+                action = ("control", address, data, strobes, self.idle())
             elif address == CONTROL:
                 expect.data = self.enable | (self.swap_pending << 1)
             elif address == STATUS:
                 expect.data = self.status_value()
             elif address == STICKY:
-                expect.data, expect.dont_care = self.sticky_expect(cycle)
-
-                def observe(value, cycle=cycle):
-                    for bit in range(STICKY_BITS):
-                        self.sticky[bit].observe(cycle, (value >> bit) & 1)
-                expect.observe = observe
+                expect.data = self.sticky_value(cycle)
             elif address == IRQ_ENABLE:
                 expect.data = self.irq_enable
             elif address == EVENT_COUNT:
@@ -1173,9 +1083,8 @@ class FuModel:
                         tracker.pending = None
                 self.enable = enable
             elif address == STICKY:
-                for bit in range(STICKY_BITS):
-                    if (data >> bit) & 1:
-                        self.sticky[bit].clear(cycle)
+                self.sticky_rise(cycle - 1)
+                self.sticky &= ~data & ((1 << STICKY_BITS) - 1)
                 self.wake(cycle + 1)
             elif address == IRQ_ENABLE:
                 self.irq_enable = (self.irq_enable & ~byte_mask & 0x7FF) | (data & 0x7FF)
@@ -1238,7 +1147,7 @@ class FuModel:
             else:
                 record.stall += 1
                 if record.stall == record.slack + 1:
-                    self.set_sticky(FLAG_OUTPUT_STALL, cycle, cycle + STICKY_WINDOW_OUTPUT)
+                    self.set_sticky(FLAG_OUTPUT_STALL, cycle + STICKY_DELAY_OUTPUT)
         # Events resolve in close order, so only the oldest waiting one can drop.
         # The drop is taken at the edge that ends S + SLACK - 1 while the link
         # is still held, because the event can then no longer be presented by
@@ -1247,23 +1156,35 @@ class FuModel:
                and cycle >= self.queue[0].schedule + self.queue[0].slack - 1):
             waiting = self.queue.pop(0)
             self.drops += 1
-            self.set_sticky(FLAG_OUTPUT_DROP, cycle, cycle + STICKY_WINDOW_OUTPUT)
+            self.set_sticky(FLAG_OUTPUT_DROP, cycle + STICKY_DELAY_OUTPUT)
             self.retire(waiting, cycle, "dropped")
         return handshake, tvalid, present
 
     # Input framing
     def arrival_check(self, cycle, link, frame, word):
+        self.arrivals.append((cycle, link, frame, word))
+        self.wake(cycle + CONVERSION_DELAY)
+
+    def arrival_edge(self, cycle):
+        """Checks of the words of cycle - 2, with the bank active in this cycle.
+
+        These checks set CAPACITY and RANGE only. The flags of an accepted
+        event are computed again from its frames with the event's bank.
+        """
         config = self.banks[self.active_bank].config()
-        status, _ = check_object(link, word, config)
-        if status == "range":
-            self.set_sticky(FLAG_RANGE, cycle, cycle + STICKY_WINDOW_INPUT)
-        elif frame.kept_at_arrival >= self.sizes.capacity(link):
-            self.set_sticky(FLAG_CAPACITY, cycle, cycle + STICKY_WINDOW_INPUT)
-        else:
-            frame.kept_at_arrival += 1
+        due = [entry for entry in self.arrivals if entry[0] + CONVERSION_DELAY <= cycle]
+        self.arrivals = [entry for entry in self.arrivals if entry[0] + CONVERSION_DELAY > cycle]
+        for word_cycle, link, frame, word in due:
+            status, _ = check_object(link, word, config)
+            if status == "range":
+                self.set_sticky(FLAG_RANGE, word_cycle + STICKY_DELAY_OBJECT)
+            elif frame.kept_at_arrival >= self.sizes.capacity(link):
+                self.set_sticky(FLAG_CAPACITY, word_cycle + STICKY_DELAY_OBJECT)
+            else:
+                frame.kept_at_arrival += 1
 
     def framing_error(self, cycle):
-        self.set_sticky(FLAG_FRAMING, cycle, cycle + STICKY_WINDOW_INPUT)
+        self.set_sticky(FLAG_FRAMING, cycle + STICKY_DELAY_FRAMING)
         return 1 << FLAG_FRAMING
 
     def input_edge(self, cycle, words, enable):
@@ -1352,7 +1273,7 @@ class FuModel:
             record.fate = "discarded"
             record.end = cycle
             self.carried_flags |= 1 << FLAG_DISCARD
-            self.set_sticky(FLAG_DISCARD, cycle, cycle + STICKY_WINDOW_INPUT)
+            self.set_sticky(FLAG_DISCARD, cycle + STICKY_DELAY_CLOSE)
             self.latches.append((cycle + LATCH_DELAY, record, raw, 0, True))
             self.wake(cycle + LATCH_DELAY)
             return
@@ -1384,10 +1305,11 @@ class FuModel:
                 record.slack = config.slack
                 self.in_flight.append(record)
                 self.queue.append(record)
-                for bit in (FLAG_MODE, FLAG_NO_VERTEX, FLAG_NEUTRAL_TRUNC, FLAG_CANDIDATE_TRUNC,
-                            FLAG_PUPPI_SATURATE):
+                if (record.result.flags >> FLAG_MODE) & 1:
+                    self.set_sticky(FLAG_MODE, record.close + STICKY_DELAY_CLOSE)
+                for bit, delay in STICKY_DELAY_EVENT.items():
                     if (record.result.flags >> bit) & 1:
-                        self.set_sticky(bit, record.close, record.close + STICKY_WINDOW_EVENT)
+                        self.set_sticky(bit, record.close + delay)
             if self.swap_pending:
                 self.active_bank ^= 1
                 self.swap_pending = 0
@@ -1405,6 +1327,8 @@ class FuModel:
             return None, False, None, None
         expect = None
         action = None
+        self.sticky_rise(cycle - 1)
+        self.arrival_edge(cycle)
         if apb is not None:
             expect, action = self.apb_access(cycle, *apb)
         self.retire_edge(cycle)
@@ -1414,4 +1338,5 @@ class FuModel:
         self.input_edge(cycle, words, enable)
         if action is not None:
             self.apply_write(cycle, action)
+        self.sticky_rise(cycle)
         return handshake, tvalid, present, expect

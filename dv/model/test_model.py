@@ -4,13 +4,17 @@
 # Hand-worked self-tests of the reference model
 # =============================================================================
 
+import contextlib
+import io
 import math
 import os
 import sys
+import tempfile
 import unittest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import fu_check  # noqa: E402
 import fu_model as fm  # noqa: E402
 
 
@@ -272,24 +276,95 @@ class EventTest(unittest.TestCase):
 
 class StickyTest(unittest.TestCase):
 
-    def test_window_and_clear(self):
-        bit = fm.StickyBit()
-        bit.add(10, 20)
-        self.assertEqual(bit.possible(10), {0})
-        self.assertEqual(bit.possible(11), {0, 1})
-        self.assertEqual(bit.possible(21), {1})
-        bit = fm.StickyBit()
-        bit.add(10, 20)
-        bit.clear(15)
-        self.assertEqual(bit.possible(30), {0, 1})
-        bit.observe(30, 0)
-        self.assertEqual(bit.possible(31), {0})
+    def rise_cycle(self, bench, bit, until):
+        """First cycle at which a STICKY read sees the bit, stepping one read per cycle."""
+        while bench.cycle < until:
+            if (bench.read(fm.STICKY).data >> bit) & 1:
+                return bench.cycle - 1
+        return None
+
+    def test_framing_rises_three_edges_after_the_word(self):
+        bench = Bench()
+        bench.write(fm.CONTROL, 1)
+        bench.step({"track": (header(4), 1)})
+        replacing = bench.cycle
+        bench.step({"track": (header(5), 1)})
+        self.assertEqual(self.rise_cycle(bench, fm.FLAG_FRAMING, replacing + 10),
+                         replacing + fm.STICKY_DELAY_FRAMING + 1)
+
+    def test_range_rises_four_edges_after_the_word(self):
+        bench = Bench()
+        bench.write(fm.CONTROL, 1)
+        bench.step({"em": (header(4), 0)})
+        word = bench.cycle
+        bench.step({"em": (cluster_word(10, -512, 0), 1)})
+        self.assertEqual(self.rise_cycle(bench, fm.FLAG_RANGE, word + 10), word + fm.STICKY_DELAY_OBJECT + 1)
 
     def test_set_wins_over_clear(self):
-        bit = fm.StickyBit()
-        bit.add(15, 15)
-        bit.clear(15)
-        self.assertEqual(bit.possible(16), {1})
+        bench = Bench()
+        bench.write(fm.CONTROL, 1)
+        bench.step({"track": (header(4), 1)})
+        replacing = bench.cycle
+        bench.step({"track": (header(5), 1)})
+        bench.step_to(replacing + fm.STICKY_DELAY_FRAMING)
+        bench.write(fm.STICKY, 1 << fm.FLAG_FRAMING)
+        self.assertEqual(bench.read(fm.STICKY).data, 1 << fm.FLAG_FRAMING)
+        bench.write(fm.STICKY, 1 << fm.FLAG_FRAMING)
+        self.assertEqual(bench.read(fm.STICKY).data, 0)
+
+
+class EnableTest(unittest.TestCase):
+
+    def test_enable_sampled_in_the_last_word_cycle(self):
+        words = {link: (header(7), 1) for link in fm.LINKS}
+        for offset, closes in ((-2, False), (-1, False), (0, True), (1, True)):
+            bench = Bench()
+            bench.write(fm.CONTROL, 1)
+            close = bench.cycle + 4
+            while bench.cycle < close + 10:
+                apb = (True, fm.CONTROL, 0, 0xF) if bench.cycle == close + offset else None
+                bench.step(words if bench.cycle == close else None, apb)
+            self.assertEqual(len(bench.model.events), int(closes), offset)
+
+    def test_close_under_way_is_not_idle(self):
+        bench = Bench()
+        bench.write(fm.CONTROL, 1)
+        close = bench.cycle + 2
+        bench.step_to(close)
+        words = {link: (header(7), 1) for link in fm.LINKS}
+        words["vertex"] = (header(7, fm.RESERVED), 1)
+        bench.step(words, apb=(True, fm.CONTROL, 0, 0xF))
+        bench.step()
+        self.assertEqual(bench.write(0x4018, 5).error, 1)
+        swap = bench.write(fm.CONTROL, 2)
+        self.assertEqual(swap.error, 0)
+        self.assertEqual(bench.read(fm.STATUS).data, 0x02 | 0x04)
+        self.assertEqual(bench.model.events[0].bank, 0)
+
+
+class CheckerTimingTest(unittest.TestCase):
+    """The log checker takes a sticky rise only in its own cycle."""
+
+    def check(self, irq_cycle):
+        lines = ["0 RESET 0", "0 READY 1", "5 RESET 1",
+                 "10 APB W 000c 000007ff f 0",
+                 "12 APB W 0000 00000001 f 0",
+                 "20 IN track 8000000000000004 1",
+                 "21 IN track 8000000000000005 1",
+                 "%d IRQ 1" % irq_cycle,
+                 "40 END"]
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "sim.log")
+            with open(path, "w") as handle:
+                handle.write("\n".join(lines) + "\n")
+            with contextlib.redirect_stdout(io.StringIO()):
+                return fu_check.main([path, "--expect-events", "0"])
+
+    def test_framing_rise_cycle_exact(self):
+        rise = 21 + fm.STICKY_DELAY_FRAMING + 1
+        self.assertEqual(self.check(rise), 0)
+        self.assertEqual(self.check(rise - 1), 1)
+        self.assertEqual(self.check(rise + 1), 1)
 
 
 class ScheduleTest(unittest.TestCase):

@@ -91,8 +91,6 @@ The accuracy figure depends on the logistic table that software programs. The ac
 * No layout has been run. ``make pnr`` and ``syn/orfs/config.mk`` are written for the reduced build (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) but were not run, so routing, DRC, two-corner timing with port delays and the gate-level start from X in Icarus are not shown.
 * The synthesis timing is before layout. With wires, clock tree and reset buffering the +138 ps slack will shrink, and the worst path runs from the APB address through the register read multiplexer to apb_prdata.
 * fu_puppi takes 54,803 cells with unit boundaries kept, above the plan's share of about 45,000. The total meets the target only in the flattened run.
-* The reference model requires the enable bit only in cycle C of a close, while the RTL requires it in C and C + 2, as the datasheet states. No test clears enable within that window.
-* The datasheet leaves the cycle at which a sticky bit rises loose, so the checker accepts a window (8 cycles after an input error, the event latency for event errors, 2 cycles for output errors).
 * Formal proofs cover fu_out framing, fu_csr bank rules, one fu_in frame tracker and the sorter block at small key widths. The fu_out order proof is bounded at 70 cycles and reaches no drop. There are no proofs of fu_link, fu_esum, fu_pv or fu_puppi.
 * The else arms of the charged-list presence test in fu_sort are never taken in the suite and are not excluded from coverage.
 * A logistic table steeper than about 20 index steps at LOGISTIC_SHIFT 2 misses the accuracy target in the model comparison (98.7% at 16 steps). Software should spread the steep part of the table over at least that many entries.
