@@ -121,7 +121,7 @@ References pass from pair unit to pair unit, one unit per cycle, rather than to 
 fu_sort
 -------
 
-A key is ``{valid, pT, ~index}``, so one unsigned compare orders by pT and then by the lower index, and absent keys sort last. A folded bitonic block (``fu_sort_block``) runs the ten stages of a 16-key network on eight comparators, one stage per cycle. The charged blocks are sorted and merged on arrival into a 32-entry ordered list in a four-bank key store. Neutral block 0 drains into a two-bank key store, and neutral block 1 waits in a hold register because it lives less than 63 cycles. Two merge nodes, each comparing once per cycle, merge the neutral blocks and then the charged list. The bank of the neutral keys comes from the charged side of the same event through a four-entry queue, because the final descriptor arrives only with the last key.
+A key is ``{valid, pT, ~index}``, so one unsigned compare orders by pT and then by the lower index, and absent keys sort last. A folded bitonic block (``fu_sort_block``) runs the ten stages of a 16-key network on eight comparators, one stage per cycle. The charged blocks are sorted and merged on arrival into a 32-entry ordered list in a four-bank key store. Neutral block 0 drains into a two-bank key store, and neutral block 1 waits in a hold register because it lives less than 63 cycles. Two merge nodes, each comparing once per cycle, merge the neutral blocks and then the charged list. The bank of the neutral keys comes from the charged side of the same event through a four-entry queue, because the final descriptor arrives only with the last key. Both sides of an event start from its ``link_start``, so its charged list enters the queue at T0+116, before its ``puppi_start`` at T0+172. The queue therefore keeps no level, and a bound assertion checks that every ``puppi_start`` finds a list in it.
 
 fu_out
 ------
@@ -131,7 +131,7 @@ Payloads are read by index at ``sort_start`` + j, built into candidate words, an
 Storage
 =======
 
-The stores with their owners and banks are listed below. A RAM sits behind ``fu_ram_1r1w`` or ``fu_ram_1p``, which map arrays over 4,096 bits to ASAP7 macros in synthesis.
+The stores with their owners and banks are listed below. Every RAM sits behind ``fu_ram_1r1w``, which maps arrays over 4,096 bits to ASAP7 register-file macros in synthesis.
 
 ============================ ========= ====== =====================================
 Store                        Owner     Banks  Selected by

@@ -11,7 +11,7 @@ Every top-level test drives ``fu_top`` from the SystemVerilog testbench in ``dv/
 
 The testbench writes a log of every input word, APB transfer, reset edge, tready change, output word and irq change. The checker ``dv/model/fu_check.py`` replays that log through the bit-exact transaction-level model and compares every output word, every APB read and the irq level in every cycle with the model, so a sticky bit that rises a cycle early or late fails. The model is written from the interface datasheet alone. A test passes when every event and transfer matches and the model saw the number of closes that the test expects.
 
-Bound SystemVerilog checkers in ``dv/checkers`` carry the handshake, FIFO and schedule assertions of every unit, and they run in every test. The hardest units (linker, PUPPI and sorter) also have unit testbenches whose expected values come from the same model, and the RAM wrappers have a random testbench against behavioral references.
+Bound SystemVerilog checkers in ``dv/checkers`` carry the handshake, FIFO and schedule assertions of every unit, and they run in every test. The hardest units (linker, PUPPI and sorter) also have unit testbenches whose expected values come from the same model, and the RAM wrapper has a random testbench against a behavioral reference.
 
 Suites and make targets
 =======================
@@ -178,7 +178,7 @@ The tests below were added for gaps that the coverage run found. They are listed
 Unit testbenches
 ================
 
-The unit testbenches below run under ``make test-unit``. Their cases come from generators that call the reference model.
+The unit testbenches below run under ``make test-unit``. Their cases come from generators that call the reference model. The linker, PUPPI and sorter testbenches share their clock, watchdog, case reading, event schedule, status checks and verdict through ``dv/unit/fu_unit_tb_common.svh``, and their generators share the field packing of ``dv/unit/gen_common.py``.
 
 .. list-table:: Unit testbenches
    :header-rows: 1
@@ -193,7 +193,7 @@ The unit testbenches below run under ``make test-unit``. Their cases come from g
    * - sort_random, sort_mixed, sort_directed
      - fu_sort order and truncation against the model, with descriptors driven only in their strobe cycles.
    * - ram_wrappers
-     - fu_ram_1r1w, fu_ram_1p and fu_reset_sync against behavioral references with random traffic.
+     - fu_ram_1r1w and fu_reset_sync against behavioral references with random traffic, in the flop build and with the macro models.
 
 Cover points
 ============
@@ -331,7 +331,7 @@ Method
 
 ``dv/coverage/run_coverage.sh`` builds the testbench with Verilator ``--coverage-line --coverage-user`` and the cover point module bound in, runs every test of ``tests.list`` and ``tests_coverage.list`` with its own coverage file, merges the files with ``verilator_coverage --write`` and annotates the sources with ``verilator_coverage --annotate-min 1``. ``dv/coverage/coverage_report.py`` then counts the files of ``rtl/fu.f`` only. Testbench and checker files are never counted.
 
-A line counts when the annotation gives it a hit count, which Verilator does for every line inside an instrumented statement block, branch arm or case item. It is covered when at least one point attached to it was hit. A branch arm is every Verilator point that is not a plain block. These are the if and else arms, the arms of every ?: operator, every case item and the elsif arms. An arm is identified by file, line, column and kind, its counts are summed over all instances of the module, and it is covered when the sum is above zero. Continuous assignments without a ?: carry no point, so ``fu_top.v``, ``fu_ram_1p.v`` and ``fu_csr_mode_fields.v`` have none.
+A line counts when the annotation gives it a hit count, which Verilator does for every line inside an instrumented statement block, branch arm or case item. It is covered when at least one point attached to it was hit. A branch arm is every Verilator point that is not a plain block. These are the if and else arms, the arms of every ?: operator, every case item and the elsif arms. An arm is identified by file, line, column and kind, its counts are summed over all instances of the module, and it is covered when the sum is above zero. Continuous assignments without a ?: carry no point, so ``fu_top.v`` and ``fu_csr_mode_fields.v`` have none.
 
 The target fails below 90 % of lines or branches, when a test fails, when a cover point of section 5 is never hit, when the coverage data or annotation of a file is missing or stale, and when an exclusion does not match its RTL line.
 
@@ -354,17 +354,14 @@ Note that the table lookup in fu_puppi is evaluated for pairs that the cone or a
 Results
 -------
 
-The figures below were measured by ``dv/coverage/run_coverage.sh`` over 59 tests, all passing. The second row counts the same run with no exclusion applied.
+The figures below were measured by ``make coverage`` (``dv/coverage/run_coverage.sh``) over 60 tests, all passing. The second row counts the same run with no exclusion applied.
 
 ============================== ========================= =========================
 Scope                          Lines                     Branch arms
 ============================== ========================= =========================
-RTL, with exclusions           100 % (1,885 of 1,885)    99.7 % (994 of 997)
-RTL, without exclusions        94.6 % (1,908 of 2,016)   94.8 % (1,017 of 1,073)
-fu_sort.v, with exclusions     100 %                     96.7 % (89 of 92)
-Every other file               100 %                     100 %
+RTL, with exclusions           100 % (1,876 of 1,876)    100 % (989 of 989)
+RTL, without exclusions        95.7 % (1,899 of 1,985)   95.4 % (1,012 of 1,061)
+Every file, with exclusions    100 %                     100 %
 ============================== ========================= =========================
 
-Every port cover point and every stimulus cover point was hit. The three uncovered arms are in fu_sort, where the start of the neutral blocks takes the charged list state while no charged list is ready. No test reaches that state, and it was not shown to be unreachable, so it is not excluded. A test for it needs an event whose PUPPI start comes without a charged list, which the datasheet gives no way to cause from the ports.
-
-``fu_ram_1p.v`` is in ``rtl/fu.f`` but has no instance in the full-size build, so the top-level suite cannot cover it. Its only test is ram_wrappers.
+Every port cover point and every stimulus cover point was hit, 81 in all.

@@ -1,6 +1,5 @@
 rtl/fu_reset_sync.v
 rtl/fu_ram_1r1w.v
-rtl/fu_ram_1p.v
 rtl/fu_in_frame.v
 rtl/fu_in_object.v
 rtl/fu_in.v

@@ -10,17 +10,17 @@ module fu_esum_accumulate #(
     input wire clk,
     input wire rst_n,
 
-    input wire        accumulate_clear,
-    input wire        accumulate_clear_bank,
-    input wire        accumulate_valid_r,
-    input wire        accumulate_bank_r,
-    input wire [ 5:0] accumulate_cluster_r,
-    input wire [15:0] accumulate_pt_r,
+    input wire                           accumulate_clear,
+    input wire                           accumulate_clear_bank,
+    input wire                           accumulate_valid_r,
+    input wire                           accumulate_bank_r,
+    input wire [CLUSTER_INDEX_WIDTH-1:0] accumulate_cluster_r,
+    input wire [           PT_WIDTH-1:0] accumulate_pt_r,
 
-    input  wire        scan_read_enable,
-    input  wire        scan_read_bank,
-    input  wire [ 5:0] scan_read_address,
-    output wire [17:0] scan_read_sum
+    input  wire                           scan_read_enable,
+    input  wire                           scan_read_bank,
+    input  wire [CLUSTER_INDEX_WIDTH-1:0] scan_read_address,
+    output wire [   CALIBRATED_WIDTH-1:0] scan_read_sum
 );
 
   /* verilator lint_off UNUSEDPARAM */

@@ -240,29 +240,27 @@ module fu_sort #(
   // Ready charged lists
   // ---------------------------------------------------------------------------
   // A charged list waits here from its merge to the puppi_start of its event,
-  // which carries no bank of its own before puppi_done.
+  // which carries no bank of its own before puppi_done. Both programs of an
+  // event start from its link_start, so its list is done at T0 + 116, well
+  // before its puppi_start at T0 + 172, and the queue needs no level. The bound
+  // checker asserts that every puppi_start finds its list here.
   reg [SLOT_WIDTH-1:0] ready_slot_q[0:READY_DEPTH-1];
   reg [FLAG_WIDTH-1:0] ready_flags_q[0:READY_DEPTH-1];
   reg [TOTAL_WIDTH-1:0] ready_count_q[0:READY_DEPTH-1];
   reg [READY_POINTER_WIDTH-1:0] ready_write_q;
   reg [READY_POINTER_WIDTH-1:0] ready_read_q;
-  reg [READY_POINTER_WIDTH:0] ready_level_q;
-  wire ready_present = (ready_level_q != 0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_write_q <= {READY_POINTER_WIDTH{1'b0}};
       ready_read_q  <= {READY_POINTER_WIDTH{1'b0}};
-      ready_level_q <= {(READY_POINTER_WIDTH + 1) {1'b0}};
     end else begin
       if (charged_list_done) begin
         ready_write_q <= ready_write_q + 1'b1;
       end
-      if (puppi_start & ready_present) begin
+      if (puppi_start) begin
         ready_read_q <= ready_read_q + 1'b1;
       end
-      ready_level_q <= ready_level_q + {{READY_POINTER_WIDTH{1'b0}}, charged_list_done}
-                     - {{READY_POINTER_WIDTH{1'b0}}, puppi_start & ready_present};
     end
   end
 
@@ -306,24 +304,21 @@ module fu_sort #(
 
   reg [SLOT_WIDTH-1:0] neutral_slot_q;
   reg [FLAG_WIDTH-1:0] neutral_charged_flags_q;
-  reg neutral_charged_present_q;
   reg [TOTAL_WIDTH-1:0] neutral_charged_count_q;
   reg [TOTAL_WIDTH-1:0] neutral_count_q;
   reg [DESC_WIDTH-1:0] neutral_descriptor_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      neutral_slot_q            <= {SLOT_WIDTH{1'b0}};
-      neutral_charged_flags_q   <= {FLAG_WIDTH{1'b0}};
-      neutral_charged_present_q <= 1'b0;
-      neutral_charged_count_q   <= {TOTAL_WIDTH{1'b0}};
-      neutral_count_q           <= {TOTAL_WIDTH{1'b0}};
+      neutral_slot_q          <= {SLOT_WIDTH{1'b0}};
+      neutral_charged_flags_q <= {FLAG_WIDTH{1'b0}};
+      neutral_charged_count_q <= {TOTAL_WIDTH{1'b0}};
+      neutral_count_q         <= {TOTAL_WIDTH{1'b0}};
     end else if (puppi_start) begin
-      neutral_slot_q <= ready_present ? ready_slot_q[ready_read_q] : {SLOT_WIDTH{1'b0}};
-      neutral_charged_flags_q <= ready_present ? ready_flags_q[ready_read_q] : {FLAG_WIDTH{1'b0}};
-      neutral_charged_present_q <= ready_present;
-      neutral_charged_count_q <= ready_present ? ready_count_q[ready_read_q] : {TOTAL_WIDTH{1'b0}};
-      neutral_count_q <= {{(TOTAL_WIDTH - 1) {1'b0}}, neutral_key_taken};
+      neutral_slot_q          <= ready_slot_q[ready_read_q];
+      neutral_charged_flags_q <= ready_flags_q[ready_read_q];
+      neutral_charged_count_q <= ready_count_q[ready_read_q];
+      neutral_count_q         <= {{(TOTAL_WIDTH - 1) {1'b0}}, neutral_key_taken};
     end else if (neutral_key_taken) begin
       neutral_count_q <= neutral_count_q + 1'b1;
     end
@@ -428,15 +423,12 @@ module fu_sort #(
   // Final merge sources
   // ---------------------------------------------------------------------------
   reg [SLOT_WIDTH-1:0] merge_slot_q;
-  reg                  merge_charged_present_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_slot_q            <= {SLOT_WIDTH{1'b0}};
-      merge_charged_present_q <= 1'b0;
+      merge_slot_q <= {SLOT_WIDTH{1'b0}};
     end else if (merge_begin) begin
-      merge_slot_q            <= neutral_slot_q;
-      merge_charged_present_q <= neutral_charged_present_q;
+      merge_slot_q <= neutral_slot_q;
     end
   end
 
@@ -525,8 +517,7 @@ module fu_sort #(
   // Top node
   // ---------------------------------------------------------------------------
   wire top_node_run = (merge_phase >= MERGE_SELECT) & (merge_phase < MERGE_END);
-  wire [KEY_WIDTH-1:0] top_charged_head = merge_charged_present_q ? charged_fetch_head
-                                                                  : {KEY_WIDTH{1'b0}};
+  wire [KEY_WIDTH-1:0] top_charged_head = charged_fetch_head;
   wire [KEY_WIDTH-1:0] top_list_head = list_key_q[0];
   wire top_list_wins = top_list_head > top_charged_head;
   wire [KEY_WIDTH-1:0] top_key = top_list_wins ? top_list_head : top_charged_head;

@@ -17,7 +17,7 @@ foreach lib [list \
   $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib] {
   read_liberty $lib
 }
-foreach lib [lsort [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib]] {
+foreach lib [lsort [glob $lib_dir/fakeregfile*.lib]] {
   read_liberty $lib
 }
 

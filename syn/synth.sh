@@ -33,11 +33,10 @@ lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 cd "$root"
 [ -f "$FU_SYNTH_FILELIST" ] || fail "file list $FU_SYNTH_FILELIST not found"
 
-# The macro tiling modules join the list unless it names them already.
+# The macro tiling module joins the list unless the list names it already.
+tiling=rtl/asap7/fu_ram_1r1w_asap7.v
 export FU_SYNTH_EXTRA=""
-for file in rtl/asap7/fu_ram_1r1w_asap7.v rtl/asap7/fu_ram_1p_asap7.v; do
-  grep -q "$(basename "$file")" "$FU_SYNTH_FILELIST" || FU_SYNTH_EXTRA="$FU_SYNTH_EXTRA $root/$file"
-done
+grep -q "$(basename "$tiling")" "$FU_SYNTH_FILELIST" || FU_SYNTH_EXTRA=$root/$tiling
 rm -f "$FU_SYNTH_OUT"/{report.txt,timing.txt,stat.json,sta.log,"$FU_SYNTH_TOP".v}
 
 # -----------------------------------------------------------------------------
@@ -51,7 +50,7 @@ fi
 synth_seconds=$(($(date +%s) - start))
 
 macros=()
-for lib in "$lib_dir"/fakeram*.lib "$lib_dir"/fakeregfile*.lib; do
+for lib in "$lib_dir"/fakeregfile*.lib; do
   macros+=(--macro "$(basename "$lib" .lib)")
 done
 report_status=0

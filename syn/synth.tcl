@@ -24,7 +24,7 @@ set std_libs [list \
   $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib]
 set seq_lib    $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-set macro_libs [lsort [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib]]
+set macro_libs [lsort [glob $lib_dir/fakeregfile*.lib]]
 
 set dont_use_args [list]
 foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {

@@ -32,8 +32,6 @@ module fu_sort_checker #(
     input wire        list_pop,
     input wire [ 1:0] list_level_q,
     input wire        charged_list_done,
-    input wire [ 2:0] ready_level_q,
-    input wire        ready_present,
     input wire        neutral_fetch_read_enable,
     input wire [ 4:0] neutral_fetch_read_address,
     input wire        charged_fetch_read_enable,
@@ -229,11 +227,23 @@ module fu_sort_checker #(
   // ---------------------------------------------------------------------------
   // Charged lists waiting for their neutrals
   // ---------------------------------------------------------------------------
+  // The sorter's queue keeps no level, so the checker counts the lists that
+  // are done and not yet taken by a puppi_start.
+  integer ready_level;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_level <= 0;
+    end else begin
+      ready_level <= ready_level + (charged_list_done ? 1 : 0) - (puppi_start ? 1 : 0);
+    end
+  end
+
   a_ready_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) charged_list_done |-> ready_level_q < 4);
+  assert property (@(posedge clk) disable iff (!rst_n) charged_list_done |-> ready_level < 4);
 
   a_charged_before_neutral :
-  assert property (@(posedge clk) disable iff (!rst_n) puppi_start |-> ready_present);
+  assert property (@(posedge clk) disable iff (!rst_n) puppi_start |-> ready_level > 0);
 
   a_descriptor_slot_matches :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,6 +1,6 @@
 // =============================================================================
 // fu_ram_tb.sv
-// Random test of the RAM wrappers and reset synchronizer
+// Random test of the RAM wrapper and reset synchronizer
 // =============================================================================
 // Blocking assignments in clocked processes update the reference models, and
 // each random draw uses only some of its bits.
@@ -11,42 +11,40 @@ module fu_ram_tb;
   // ---------------------------------------------------------------------------
   // Configurations
   // ---------------------------------------------------------------------------
-  // Expected macro shapes come from the area rule of the wrappers, worked out
+  // Expected macro shapes come from the area rule of the wrapper, worked out
   // separately from the RTL. A zero depth means the array stays in flops.
   localparam int CONFIGS = 18;
-  localparam int FIELDS = 7;
+  localparam int FIELDS = 5;
   localparam int DEPTH_FIELD = 0;
   localparam int WIDTH_FIELD = 1;
   localparam int ADDRESS_FIELD = 2;
-  localparam int RAM_1R1W_DEPTH_FIELD = 3;
-  localparam int RAM_1R1W_WIDTH_FIELD = 4;
-  localparam int RAM_1P_DEPTH_FIELD = 5;
-  localparam int RAM_1P_WIDTH_FIELD = 6;
+  localparam int MACRO_DEPTH_FIELD = 3;
+  localparam int MACRO_WIDTH_FIELD = 4;
 
   // verilog_format: off
   function automatic int config_field(input int index, input int field);
     int row[FIELDS];
     case (index)
-      //             depth  width addr  1r1w macro  1p macro
-       0:      row = '{  64,    10,  6,  64,  64,   64,  20};
-       1:      row = '{  64,    51,  6,  64,  64,   64,  28};
-       2:      row = '{  64,    38,  6,  64,  64,   64,  20};
-       3:      row = '{  32,    46,  5,  32,  46,   32,  46};
-       4:      row = '{ 128,    36,  7, 128,  64,  128,  64};
-       5:      row = '{ 128,    64,  7, 128,  64,  128,  64};
-       6:      row = '{ 128,    22,  7, 128,  64,   64,  22};
-       7:      row = '{1024,     8, 10, 128,  64,  512,   8};
-       8:      row = '{ 100,    70,  7, 128,  64,   64,  25};
-       9:      row = '{  16,     8,  5,   0,   0,    0,   0};
-      10:      row = '{ 200,    30,  8, 128,  64,  256,  32};
-      11:      row = '{  64,    48,  6,  64,  64,   64,  25};
-      12:      row = '{  64,    21,  6,  64,  64,   64,  21};
-      13:      row = '{ 256,    34,  8, 128,  64,  256,  34};
-      14:      row = '{ 256,    64,  8, 128,  64,  256,  64};
-      15:      row = '{ 256,   128,  8, 128,  64,  256, 128};
-      16:      row = '{2048,    39, 11, 128,  64, 2048,  39};
-      17:      row = '{ 256,   256,  8, 128,  64,  256, 256};
-      default: row = '{   0,     0,  0,   0,   0,    0,   0};
+      //             depth  width addr     macro
+       0:      row = '{  64,    10,  6,  64,  64};
+       1:      row = '{  64,    51,  6,  64,  64};
+       2:      row = '{  64,    38,  6,  64,  64};
+       3:      row = '{  32,    46,  5,  32,  46};
+       4:      row = '{ 128,    36,  7, 128,  64};
+       5:      row = '{ 128,    64,  7, 128,  64};
+       6:      row = '{ 128,    22,  7, 128,  64};
+       7:      row = '{1024,     8, 10, 128,  64};
+       8:      row = '{ 100,    70,  7, 128,  64};
+       9:      row = '{  16,     8,  5,   0,   0};
+      10:      row = '{ 200,    30,  8, 128,  64};
+      11:      row = '{  64,    48,  6,  64,  64};
+      12:      row = '{  64,    21,  6,  64,  64};
+      13:      row = '{ 256,    34,  8, 128,  64};
+      14:      row = '{ 256,    64,  8, 128,  64};
+      15:      row = '{ 256,   128,  8, 128,  64};
+      16:      row = '{2048,    39, 11, 128,  64};
+      17:      row = '{ 256,   256,  8, 128,  64};
+      default: row = '{   0,     0,  0,   0,   0};
     endcase
     return row[field];
   endfunction
@@ -73,8 +71,8 @@ module fu_ram_tb;
   bit          running;
   int unsigned cycle;
   int unsigned errors;
-  int unsigned read_checks     [2*CONFIGS];
-  int unsigned hold_checks     [2*CONFIGS];
+  int unsigned read_checks     [CONFIGS];
+  int unsigned hold_checks     [CONFIGS];
   int unsigned reset_checks;
   bit          reset_test_done;
 
@@ -87,7 +85,7 @@ module fu_ram_tb;
     errors          = 0;
     reset_checks    = 0;
     reset_test_done = 1'b0;
-    for (int index = 0; index < 2 * CONFIGS; index++) begin
+    for (int index = 0; index < CONFIGS; index++) begin
       read_checks[index] = 0;
       hold_checks[index] = 0;
     end
@@ -120,7 +118,7 @@ module fu_ram_tb;
   endtask
 
   // ---------------------------------------------------------------------------
-  // RAM instances and reference models
+  // RAM instances and reference model
   // ---------------------------------------------------------------------------
   for (genvar config_index = 0; config_index < CONFIGS; config_index++) begin : g_config
     localparam int DEPTH = config_field(config_index, DEPTH_FIELD);
@@ -134,12 +132,6 @@ module fu_ram_tb;
     logic                     read_enable;
     logic [ADDRESS_WIDTH-1:0] read_address;
     logic [        WIDTH-1:0] read_data;
-
-    logic                     port_enable;
-    logic                     port_write_enable;
-    logic [ADDRESS_WIDTH-1:0] port_address;
-    logic [        WIDTH-1:0] port_write_data;
-    logic [        WIDTH-1:0] port_read_data;
 
     fu_ram_1r1w #(
         .DEPTH        (DEPTH),
@@ -155,31 +147,11 @@ module fu_ram_tb;
         .read_data    (read_data)
     );
 
-    fu_ram_1p #(
-        .DEPTH        (DEPTH),
-        .WIDTH        (WIDTH),
-        .ADDRESS_WIDTH(ADDRESS_WIDTH)
-    ) u_ram_1p (
-        .clk         (clk),
-        .enable      (port_enable),
-        .write_enable(port_write_enable),
-        .address     (port_address),
-        .write_data  (port_write_data),
-        .read_data   (port_read_data)
-    );
-
-    logic        [WIDTH-1:0] reference_1r1w      [ENTRIES];
-    bit                      written_1r1w        [ENTRIES];
-    logic        [WIDTH-1:0] expected_1r1w;
-    bit                      expected_1r1w_known;
-    bit                      read_1r1w_last;
-
-    logic        [WIDTH-1:0] reference_1p        [ENTRIES];
-    bit                      written_1p          [ENTRIES];
-    logic        [WIDTH-1:0] expected_1p;
-    bit                      expected_1p_known;
-    bit                      read_1p_last;
-
+    logic        [WIDTH-1:0] reference      [ENTRIES];
+    bit                      written        [ENTRIES];
+    logic        [WIDTH-1:0] expected;
+    bit                      expected_known;
+    bit                      read_last;
     int unsigned             random_state;
 
     function automatic logic [WIDTH-1:0] random_data(inout int unsigned state);
@@ -196,28 +168,21 @@ module fu_ram_tb;
       int expected_depth;
       int expected_width;
 
-      write_enable        = 1'b0;
-      write_address       = '0;
-      write_data          = '0;
-      read_enable         = 1'b0;
-      read_address        = '0;
-      port_enable         = 1'b0;
-      port_write_enable   = 1'b0;
-      port_address        = '0;
-      port_write_data     = '0;
-      expected_1r1w_known = 1'b0;
-      read_1r1w_last      = 1'b0;
-      expected_1p_known   = 1'b0;
-      read_1p_last        = 1'b0;
+      write_enable   = 1'b0;
+      write_address  = '0;
+      write_data     = '0;
+      read_enable    = 1'b0;
+      read_address   = '0;
+      expected_known = 1'b0;
+      read_last      = 1'b0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        written_1r1w[entry] = 1'b0;
-        written_1p[entry]   = 1'b0;
+        written[entry] = 1'b0;
       end
       #1;
       random_state   = seed * 32'h9e37_79b9 + config_index * 32'h85eb_ca6b + 1;
 
-      expected_depth = MACRO_BUILD ? config_field(config_index, RAM_1R1W_DEPTH_FIELD) : 0;
-      expected_width = MACRO_BUILD ? config_field(config_index, RAM_1R1W_WIDTH_FIELD) : 0;
+      expected_depth = MACRO_BUILD ? config_field(config_index, MACRO_DEPTH_FIELD) : 0;
+      expected_width = MACRO_BUILD ? config_field(config_index, MACRO_WIDTH_FIELD) : 0;
       if (u_ram_1r1w.MACRO_DEPTH != expected_depth || u_ram_1r1w.MACRO_WIDTH != expected_width) begin
         report_error($sformatf(
                      "1r1w %0dx%0d maps to %0dx%0d, expected %0dx%0d",
@@ -230,23 +195,8 @@ module fu_ram_tb;
                      ));
       end
 
-      expected_depth = MACRO_BUILD ? config_field(config_index, RAM_1P_DEPTH_FIELD) : 0;
-      expected_width = MACRO_BUILD ? config_field(config_index, RAM_1P_WIDTH_FIELD) : 0;
-      if (u_ram_1p.MACRO_DEPTH != expected_depth || u_ram_1p.MACRO_WIDTH != expected_width) begin
-        report_error($sformatf(
-                     "1p %0dx%0d maps to %0dx%0d, expected %0dx%0d",
-                     DEPTH,
-                     WIDTH,
-                     u_ram_1p.MACRO_DEPTH,
-                     u_ram_1p.MACRO_WIDTH,
-                     expected_depth,
-                     expected_width
-                     ));
-      end
-
-      $display("config %2d: %4dx%-3d 1r1w macro %3dx%-3d 1p macro %4dx%-3d", config_index, DEPTH,
-               WIDTH, u_ram_1r1w.MACRO_DEPTH, u_ram_1r1w.MACRO_WIDTH, u_ram_1p.MACRO_DEPTH,
-               u_ram_1p.MACRO_WIDTH);
+      $display("config %2d: %4dx%-3d macro %3dx%-3d", config_index, DEPTH, WIDTH,
+               u_ram_1r1w.MACRO_DEPTH, u_ram_1r1w.MACRO_WIDTH);
     end
 
     // Check, model, drive
@@ -257,59 +207,33 @@ module fu_ram_tb;
       logic        [ADDRESS_WIDTH-1:0] next_write_address;
       logic                            next_read_enable;
       logic        [ADDRESS_WIDTH-1:0] next_read_address;
-      logic                            next_port_enable;
-      logic                            next_port_write_enable;
-      logic        [ADDRESS_WIDTH-1:0] next_port_address;
 
       if (running) begin
         // Outputs of the previous edge
-        if (expected_1r1w_known) begin
-          if (read_data !== expected_1r1w) begin
+        if (expected_known) begin
+          if (read_data !== expected) begin
             report_error($sformatf(
                          "1r1w %0dx%0d cycle %0d: read %h, expected %h",
                          DEPTH,
                          WIDTH,
                          cycle,
                          read_data,
-                         expected_1r1w
+                         expected
                          ));
           end
-          if (read_1r1w_last) read_checks[2*config_index]++;
-          else hold_checks[2*config_index]++;
-        end
-        if (expected_1p_known) begin
-          if (port_read_data !== expected_1p) begin
-            report_error($sformatf(
-                         "1p %0dx%0d cycle %0d: read %h, expected %h",
-                         DEPTH,
-                         WIDTH,
-                         cycle,
-                         port_read_data,
-                         expected_1p
-                         ));
-          end
-          if (read_1p_last) read_checks[2*config_index+1]++;
-          else hold_checks[2*config_index+1]++;
+          if (read_last) read_checks[config_index]++;
+          else hold_checks[config_index]++;
         end
 
         // Reference update for the inputs sampled at this edge
-        read_1r1w_last = read_enable;
+        read_last = read_enable;
         if (read_enable) begin
-          expected_1r1w       = reference_1r1w[read_address];
-          expected_1r1w_known = written_1r1w[read_address];
+          expected       = reference[read_address];
+          expected_known = written[read_address];
         end
         if (write_enable) begin
-          reference_1r1w[write_address] = write_data;
-          written_1r1w[write_address]   = 1'b1;
-        end
-
-        read_1p_last = port_enable && !port_write_enable;
-        if (port_enable && port_write_enable) begin
-          reference_1p[port_address] = port_write_data;
-          written_1p[port_address]   = 1'b1;
-        end else if (port_enable) begin
-          expected_1p       = reference_1p[port_address];
-          expected_1p_known = written_1p[port_address];
+          reference[write_address] = write_data;
+          written[write_address]   = 1'b1;
         end
 
         // Stimulus: a fill pass over every address, then random traffic
@@ -336,27 +260,11 @@ module fu_ram_tb;
           end
         end
 
-        random_state = next_random(random_state);
-        draw = random_state;
-        if (fill < DEPTH) begin
-          next_port_enable       = 1'b1;
-          next_port_write_enable = 1'b1;
-          next_port_address      = ADDRESS_WIDTH'(fill);
-        end else begin
-          next_port_enable       = draw[31:30] != 2'd0;
-          next_port_write_enable = draw[29];
-          next_port_address      = ADDRESS_WIDTH'(draw[23:0] % DEPTH);
-        end
-
-        write_enable      <= next_write_enable;
-        write_address     <= next_write_address;
-        write_data        <= random_data(random_state);
-        read_enable       <= next_read_enable;
-        read_address      <= next_read_address;
-        port_enable       <= next_port_enable;
-        port_write_enable <= next_port_write_enable;
-        port_address      <= next_port_address;
-        port_write_data   <= random_data(random_state);
+        write_enable  <= next_write_enable;
+        write_address <= next_write_address;
+        write_data    <= random_data(random_state);
+        read_enable   <= next_read_enable;
+        read_address  <= next_read_address;
       end
     end
   end
@@ -448,16 +356,15 @@ module fu_ram_tb;
     wait (cycle == cycles);
     wait (reset_test_done);
 
-    for (int index = 0; index < 2 * CONFIGS; index++) begin
+    for (int index = 0; index < CONFIGS; index++) begin
       if (read_checks[index] < 1000 || hold_checks[index] < 100) begin
         report_error($sformatf(
-                     "%s %0dx%0d: only %0d read and %0d hold checks",
-                     (index % 2) != 0 ? "1p" : "1r1w",
+                     "1r1w %0dx%0d: only %0d read and %0d hold checks",
                      config_field(
-                         index / 2, DEPTH_FIELD
+                         index, DEPTH_FIELD
                      ),
                      config_field(
-                         index / 2, WIDTH_FIELD
+                         index, WIDTH_FIELD
                      ),
                      read_checks[index],
                      hold_checks[index]

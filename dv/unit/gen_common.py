@@ -106,6 +106,11 @@ def config_vector(rng, modes):
     return vector
 
 
+def bank_configs(rng, bank_modes):
+    """Configuration vectors of both banks, bank_modes[bank] as for config_vector."""
+    return [config_vector(rng, bank_modes[bank]) for bank in range(2)]
+
+
 # -----------------------------------------------------------------------------
 # Descriptor
 # -----------------------------------------------------------------------------

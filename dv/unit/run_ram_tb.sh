@@ -15,10 +15,8 @@ command -v verilator >/dev/null || { echo "run_ram_tb: verilator not found" >&2;
 
 sources=(
   rtl/fu_ram_1r1w.v
-  rtl/fu_ram_1p.v
   rtl/fu_reset_sync.v
   rtl/asap7/fu_ram_1r1w_asap7.v
-  rtl/asap7/fu_ram_1p_asap7.v
   dv/checkers/fu_ram_1r1w_checker.sv
   dv/unit/fu_ram_tb.sv
 )

@@ -69,10 +69,10 @@ for unit in link puppi sort; do
 
   sources=()
   missing=""
-  for file in "rtl/fu_$unit.v" rtl/fu_ram_1r1w.v rtl/fu_ram_1p.v; do
+  for file in "rtl/fu_$unit.v" rtl/fu_ram_1r1w.v; do
     [ -f "$file" ] || missing="$missing $file"
   done
-  for file in rtl/fu_"$unit"*.v rtl/fu_ram_1r1w.v rtl/fu_ram_1p.v; do
+  for file in rtl/fu_"$unit"*.v rtl/fu_ram_1r1w.v; do
     [ -f "$file" ] && sources+=("$file")
   done
   for file in dv/checkers/fu_ram_1r1w_checker.sv "dv/checkers/fu_${unit}_checker.sv"; do
@@ -87,7 +87,7 @@ for unit in link puppi sort; do
     continue
   fi
 
-  if ! verilator --binary --timing --assert -Wall -j "$jobs" --timescale 1ns/1ps -Irtl/include \
+  if ! verilator --binary --timing --assert -Wall -j "$jobs" --timescale 1ns/1ps -Irtl/include -Idv/unit \
     --top-module "tb_$unit" -Mdir "$unit_build/obj" dv/unit/unit_lint.vlt "${sources[@]}" \
     >"$unit_build/build.log" 2>&1; then
     for test in "${tests[@]}"; do

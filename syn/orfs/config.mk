@@ -7,13 +7,12 @@ FU_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 # Top-level parameters of the reduced build, as name and value pairs
 FU_PNR_PARAMS ?= TRACKS 8 HADRONIC 6 EM 4 MUONS 2
 
-# Register files that the RAM wrapper can select for a 1R1W store. Add the
-# single-port fakeram macros that synthesis reports when fu_ram_1p maps to them.
+# Register files that the RAM wrapper can select for a 1R1W store
 FU_MACROS ?= fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 
 FU_FILE_LIST := $(shell awk '!/^[[:space:]]*(\/\/|\#)/ { for (i = 1; i <= NF; i++) \
   if ($$i ~ /\.s?v$$/) print $$i }' $(FU_ROOT)/rtl/fu.f) \
-  rtl/asap7/fu_ram_1r1w_asap7.v rtl/asap7/fu_ram_1p_asap7.v
+  rtl/asap7/fu_ram_1r1w_asap7.v
 
 # -----------------------------------------------------------------------------
 # Design

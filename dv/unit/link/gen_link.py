@@ -355,15 +355,11 @@ def write_case(path, phases):
         handle.write("\n".join(notes) + "\n")
 
 
-def bank_configs(rng, bank_modes):
-    return [common.config_vector(rng, bank_modes[bank]) for bank in range(2)]
-
-
 def case_random(path, seed):
     rng = common.seeded(seed)
     bank_modes = [random_modes(rng, 3), random_modes(rng, 3)]
     events = [random_event(rng, common.BARREL, rng.getrandbits(1), True) for _ in range(64)]
-    write_case(path, [(bank_modes, bank_configs(rng, bank_modes), events)])
+    write_case(path, [(bank_modes, common.bank_configs(rng, bank_modes), events)])
 
 
 def case_mixed(path, seed):
@@ -378,7 +374,7 @@ def case_mixed(path, seed):
             event = random_event(rng, mode, rng.getrandbits(1), rng.random() < 0.3)
             event.gap = rng.choice((EVENT_INTERVAL, EVENT_INTERVAL, rng.randint(64, 200)))
             events.append(event)
-        phases.append((bank_modes, bank_configs(rng, bank_modes), events))
+        phases.append((bank_modes, common.bank_configs(rng, bank_modes), events))
     write_case(path, phases)
 
 
@@ -393,7 +389,7 @@ def case_directed(path, seed):
     saturation = [event for event in events if event.note == "delta saturation"]
     for event in saturation:
         event.bank = 1
-    write_case(path, [(bank_modes, bank_configs(rng, bank_modes), events)])
+    write_case(path, [(bank_modes, common.bank_configs(rng, bank_modes), events)])
 
 
 CASES = {

@@ -16,6 +16,8 @@ module tb_link;
   `include "fu_schedule.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam string TB_NAME = "tb_link";
+  localparam bit REPORT_PHASE = 1'b1;
   localparam TRACKS = 30;
   localparam HADRONIC = 20;
   localparam EM = 15;
@@ -86,52 +88,15 @@ module tb_link;
       .link_result_muon         (link_result_muon)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "fu_unit_tb_common.svh"
 
   // ---------------------------------------------------------------------------
   // Case data
   // ---------------------------------------------------------------------------
-  int                              event_count;
-  int                              gap_cycles      [MAX_EVENTS];
-  longint                          close_cycle     [MAX_EVENTS];
-  logic   [        DESC_WIDTH-1:0] event_descriptor[MAX_EVENTS];
-  logic   [    LANE_BUS_WIDTH-1:0] event_lanes     [MAX_EVENTS];
-  logic   [TRACK_RECORD_WIDTH-1:0] event_tracks    [MAX_EVENTS] [STORE_DEPTH];
-  logic   [      EXPECT_WIDTH-1:0] event_expect    [MAX_EVENTS] [     TRACKS];
-  bit                              event_started   [MAX_EVENTS];
-  bit                              phase_active;
-  int                              phase_index;
-  int                              total_events;
-
-  longint                          cycle;
-  longint                          watchdog_limit;
-  int                              errors;
-  int                              checks;
-
-  function automatic logic [RANDOM_WIDTH-1:0] random_bits();
-    logic [RANDOM_WIDTH-1:0] value;
-    for (int word = 0; word < RANDOM_WIDTH / 32; word++) value[word*32+:32] = $urandom;
-    return value;
-  endfunction
-
-  task automatic report_error(input string text);
-    errors++;
-    if (errors <= REPORT_LIMIT)
-      $display("tb_link: ERROR cycle %0d phase %0d: %s", cycle, phase_index, text);
-  endtask
-
-  // ---------------------------------------------------------------------------
-  // Cycle count and watchdog
-  // ---------------------------------------------------------------------------
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (watchdog_limit != 0 && cycle > watchdog_limit) begin
-      $display("tb_link: FAIL watchdog at cycle %0d, phase %0d did not complete", cycle,
-               phase_index);
-      $fatal(1, "tb_link: watchdog");
-    end
-  end
+  logic [        DESC_WIDTH-1:0] event_descriptor[MAX_EVENTS];
+  logic [    LANE_BUS_WIDTH-1:0] event_lanes     [MAX_EVENTS];
+  logic [TRACK_RECORD_WIDTH-1:0] event_tracks    [MAX_EVENTS] [STORE_DEPTH];
+  logic [      EXPECT_WIDTH-1:0] event_expect    [MAX_EVENTS] [     TRACKS];
 
   // ---------------------------------------------------------------------------
   // Close strobe, descriptor and lane records
@@ -178,7 +143,6 @@ module tb_link;
   // ---------------------------------------------------------------------------
   // Result stream
   // ---------------------------------------------------------------------------
-  int next_event;
   int result_event;
   int result_slot;
 
@@ -299,40 +263,26 @@ module tb_link;
   // Case file
   // ---------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic int read_value(input int file, output logic [RANDOM_WIDTH-1:0] value);
-    int count;
-    value = '0;
-    count = $fscanf(file, "%h", value);
-    if (count != 1) begin
-      $display("tb_link: FAIL case file ended early or holds an unparsed token");
-      $fatal(1, "tb_link: case file");
-    end
-    return count;
-  endfunction
-
   task automatic read_phase(input int file);
-    logic [RANDOM_WIDTH-1:0] value;
-    void'(read_value(file, value));
-    csr_config_bank0 = value[CFG_WIDTH-1:0];
-    void'(read_value(file, value));
-    csr_config_bank1 = value[CFG_WIDTH-1:0];
-    void'(read_value(file, value));
+    logic [CASE_VALUE_WIDTH-1:0] value;
+    read_config_banks(file, csr_config_bank0, csr_config_bank1);
+    value = read_value(file);
     event_count = int'(value[31:0]);
     if (event_count > MAX_EVENTS)
       $fatal(1, "tb_link: phase holds more than %0d events", MAX_EVENTS);
     for (int number = 0; number < event_count; number++) begin
-      void'(read_value(file, value));
+      value = read_value(file);
       gap_cycles[number] = int'(value[31:0]);
-      void'(read_value(file, value));
+      value = read_value(file);
       event_descriptor[number] = value[DESC_WIDTH-1:0];
-      void'(read_value(file, value));
+      value = read_value(file);
       event_lanes[number] = value[LANE_BUS_WIDTH-1:0];
       for (int slot = 0; slot < STORE_DEPTH; slot++) begin
-        void'(read_value(file, value));
+        value = read_value(file);
         event_tracks[number][slot] = value[TRACK_RECORD_WIDTH-1:0];
       end
       for (int slot = 0; slot < TRACKS; slot++) begin
-        void'(read_value(file, value));
+        value = read_value(file);
         event_expect[number][slot] = value[EXPECT_WIDTH-1:0];
       end
       event_started[number] = 1'b0;
@@ -346,20 +296,13 @@ module tb_link;
   // ---------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
   initial begin
-    string                          case_path;
-    int                             file;
-    int unsigned                    seed;
-    int                             phases;
-    logic        [RANDOM_WIDTH-1:0] value;
+    string                              case_path;
+    int                                 file;
+    int unsigned                        seed;
+    int                                 phases;
+    logic        [CASE_VALUE_WIDTH-1:0] value;
 
-    cycle              = 0;
-    watchdog_limit     = 0;
-    errors             = 0;
-    checks             = 0;
-    phase_active       = 1'b0;
-    phase_index        = 0;
-    total_events       = 0;
-    next_event         = 0;
+    clear_run_state();
     result_event       = -1;
     result_slot        = 0;
     rst_n              = 1'b0;
@@ -372,7 +315,7 @@ module tb_link;
     if (!$value$plusargs("case=%s", case_path)) $fatal(1, "tb_link: +case=<file> is required");
     file = $fopen(case_path, "r");
     if (file == 0) $fatal(1, "tb_link: cannot open %s", case_path);
-    void'(read_value(file, value));
+    value  = read_value(file);
     phases = int'(value[31:0]);
 
     repeat (5) @(negedge clk);
@@ -382,29 +325,13 @@ module tb_link;
     for (phase_index = 0; phase_index < phases; phase_index++) begin
       @(negedge clk);
       read_phase(file);
-      close_cycle[0] = cycle + FIRST_EVENT_LEAD;
-      for (int number = 1; number < event_count; number++)
-      close_cycle[number] = close_cycle[number-1] + longint'(gap_cycles[number]);
-      next_event = 0;
-      watchdog_limit = close_cycle[event_count-1] + DRAIN_CYCLES + WATCHDOG_MARGIN;
-      phase_active = 1'b1;
-      while (cycle < close_cycle[event_count-1] + DRAIN_CYCLES) @(negedge clk);
-      for (int number = 0; number < event_count; number++)
-      if (!event_started[number]) report_error($sformatf("event %0d: no link_start seen", number));
-      phase_active = 1'b0;
-      total_events += event_count;
-      repeat (10) @(negedge clk);
+      run_events();
+      check_started("link_start");
+      end_phase();
     end
     $fclose(file);
 
-    if (errors == 0 && checks == total_events * TRACKS)
-      $display("tb_link: PASS %0d events, %0d slot checks", total_events, checks);
-    else begin
-      $display("tb_link: FAIL %0d errors, %0d events, %0d of %0d slot checks", errors,
-               total_events, checks, total_events * TRACKS);
-      $fatal(1, "tb_link: failed");
-    end
-    $finish;
+    finish_run(total_events * TRACKS, "slot checks");
   end
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -285,7 +285,7 @@ def write_case(path, phases, seed):
     writer.newline()
     rng = common.seeded(seed)
     for phase, (bank_modes, logistic, events) in enumerate(phases):
-        configs = [common.config_vector(rng, bank_modes[bank]) for bank in range(2)]
+        configs = common.bank_configs(rng, bank_modes)
         writer.value(configs[0], configs[1])
         writer.newline()
         for bank in range(2):

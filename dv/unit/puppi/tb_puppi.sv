@@ -16,6 +16,8 @@ module tb_puppi;
   `include "fu_schedule.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam string TB_NAME = "tb_puppi";
+  localparam bit REPORT_PHASE = 1'b1;
   localparam TRACKS = 30;
   localparam NEUTRALS = 35;
   localparam PAIR_UNITS = 16;
@@ -128,72 +130,25 @@ module tb_puppi;
       .puppi_status_set               (puppi_status_set)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "fu_unit_tb_common.svh"
 
   // ---------------------------------------------------------------------------
   // Case data
   // ---------------------------------------------------------------------------
-  logic   [          WEIGHT_WIDTH-1:0] logistic_table     [         2] [LOGISTIC_TABLE_DEPTH];
-  int                                  event_count;
-  int                                  gap_cycles         [MAX_EVENTS];
-  longint                              close_cycle        [MAX_EVENTS];
-  logic   [            DESC_WIDTH-1:0] event_descriptor   [MAX_EVENTS];
-  logic   [   CLUSTER_INDEX_WIDTH-1:0] event_length       [MAX_EVENTS];
-  logic   [              NEUTRALS-1:0] event_keep         [MAX_EVENTS];
-  logic   [              NEUTRALS-1:0] event_reference    [MAX_EVENTS];
-  logic   [   CLUSTER_INDEX_WIDTH-1:0] event_ref_count    [MAX_EVENTS];
-  logic   [  NEUTRAL_RECORD_WIDTH-1:0] event_neutrals     [MAX_EVENTS] [            NEUTRALS];
-  logic   [REFERENCE_RECORD_WIDTH-1:0] event_references   [MAX_EVENTS] [     REFERENCE_DEPTH];
-  logic   [             KEY_WIDTH-1:0] event_keys         [MAX_EVENTS] [               SLOTS];
-  logic   [           PAYLOAD_WIDTH:0] event_payloads     [MAX_EVENTS] [               SLOTS];
-  bit                                  event_saturated    [MAX_EVENTS];
-  bit                                  event_started      [MAX_EVENTS];
-  bit                                  event_finished     [MAX_EVENTS];
-  bit                                  event_status_seen  [MAX_EVENTS];
-  int                                  event_payload_reads[MAX_EVENTS];
-  bit                                  phase_active;
-  int                                  phase_index;
-  int                                  total_events;
-
-  longint                              cycle;
-  longint                              watchdog_limit;
-  int                                  errors;
-  int                                  checks;
-
-  function automatic logic [RANDOM_WIDTH-1:0] random_bits();
-    logic [RANDOM_WIDTH-1:0] value;
-    for (int word = 0; word < RANDOM_WIDTH / 32; word++) value[word*32+:32] = $urandom;
-    return value;
-  endfunction
-
-  task automatic report_error(input string text);
-    errors++;
-    if (errors <= REPORT_LIMIT)
-      $display("tb_puppi: ERROR cycle %0d phase %0d: %s", cycle, phase_index, text);
-  endtask
-
-  task automatic count_check();
-    checks++;
-  endtask
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic longint offset_of(input int number, input longint offset);
-    return cycle - (close_cycle[number] + offset);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ---------------------------------------------------------------------------
-  // Cycle count and watchdog
-  // ---------------------------------------------------------------------------
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (watchdog_limit != 0 && cycle > watchdog_limit) begin
-      $display("tb_puppi: FAIL watchdog at cycle %0d, phase %0d did not complete", cycle,
-               phase_index);
-      $fatal(1, "tb_puppi: watchdog");
-    end
-  end
+  logic [          WEIGHT_WIDTH-1:0] logistic_table     [         2] [LOGISTIC_TABLE_DEPTH];
+  logic [            DESC_WIDTH-1:0] event_descriptor   [MAX_EVENTS];
+  logic [   CLUSTER_INDEX_WIDTH-1:0] event_length       [MAX_EVENTS];
+  logic [              NEUTRALS-1:0] event_keep         [MAX_EVENTS];
+  logic [              NEUTRALS-1:0] event_reference    [MAX_EVENTS];
+  logic [   CLUSTER_INDEX_WIDTH-1:0] event_ref_count    [MAX_EVENTS];
+  logic [  NEUTRAL_RECORD_WIDTH-1:0] event_neutrals     [MAX_EVENTS] [            NEUTRALS];
+  logic [REFERENCE_RECORD_WIDTH-1:0] event_references   [MAX_EVENTS] [     REFERENCE_DEPTH];
+  logic [             KEY_WIDTH-1:0] event_keys         [MAX_EVENTS] [               SLOTS];
+  logic [           PAYLOAD_WIDTH:0] event_payloads     [MAX_EVENTS] [               SLOTS];
+  bit                                event_saturated    [MAX_EVENTS];
+  bit                                event_finished     [MAX_EVENTS];
+  bit                                event_status_seen  [MAX_EVENTS];
+  int                                event_payload_reads[MAX_EVENTS];
 
   // ---------------------------------------------------------------------------
   // Strobes, held event inputs and payload reads
@@ -266,7 +221,6 @@ module tb_puppi;
   // ---------------------------------------------------------------------------
   // Key stream, descriptor and status
   // ---------------------------------------------------------------------------
-  int next_event;
   int key_event;
   longint key_base;
 
@@ -360,24 +314,8 @@ module tb_puppi;
         end
       end
 
-      if (puppi_status_set != '0) begin
-        bit claimed;
-        claimed = 1'b0;
-        if (puppi_status_set != STATUS_WIDTH'(1) << FLAG_PUPPI_SATURATE)
-          report_error($sformatf("status %h seen, only PUPPI_SATURATE is expected", puppi_status_set
-                       ));
-        for (int number = 0; number < event_count; number++) begin
-          if (event_saturated[number] && offset_of(
-                  number, ESUM_DONE_OFFSET
-              ) >= 0 && offset_of(
-                  number, STATUS_WINDOW_END
-              ) <= 0) begin
-            claimed = 1'b1;
-            event_status_seen[number] = 1'b1;
-          end
-        end
-        if (!claimed) report_error("PUPPI_SATURATE status with no saturated event in flight");
-      end
+      claim_status(puppi_status_set, FLAG_PUPPI_SATURATE, "PUPPI_SATURATE", "saturated",
+                   ESUM_DONE_OFFSET, STATUS_WINDOW_END, event_saturated, event_status_seen);
     end
   end
 
@@ -419,25 +357,9 @@ module tb_puppi;
   // Case file
   // ---------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [RANDOM_WIDTH-1:0] read_value(input int file);
-    logic [RANDOM_WIDTH-1:0] value;
-    value = '0;
-    if ($fscanf(file, "%h", value) != 1) begin
-      $display("tb_puppi: FAIL case file ended early or holds an unparsed token");
-      $fatal(1, "tb_puppi: case file");
-    end
-    return value;
-  endfunction
-
   task automatic read_phase(input int file);
-    logic [1023:0] wide;
-    logic [RANDOM_WIDTH-1:0] value;
-    for (int bank = 0; bank < 2; bank++) begin
-      wide = '0;
-      if ($fscanf(file, "%h", wide) != 1) $fatal(1, "tb_puppi: case file ended early");
-      if (bank == 0) csr_config_bank0 = wide[CFG_WIDTH-1:0];
-      else csr_config_bank1 = wide[CFG_WIDTH-1:0];
-    end
+    logic [CASE_VALUE_WIDTH-1:0] value;
+    read_config_banks(file, csr_config_bank0, csr_config_bank1);
     for (int bank = 0; bank < 2; bank++)
       for (int entry = 0; entry < LOGISTIC_TABLE_DEPTH; entry++) begin
         value = read_value(file);
@@ -489,20 +411,14 @@ module tb_puppi;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    string                          case_path;
-    int                             file;
-    int unsigned                    seed;
-    int                             phases;
-    logic        [RANDOM_WIDTH-1:0] value;
+    string                              case_path;
+    int                                 file;
+    int unsigned                        seed;
+    int                                 phases;
+    logic        [    RANDOM_WIDTH-1:0] noise;
+    logic        [CASE_VALUE_WIDTH-1:0] value;
 
-    cycle            = 0;
-    watchdog_limit   = 0;
-    errors           = 0;
-    checks           = 0;
-    phase_active     = 1'b0;
-    phase_index      = 0;
-    total_events     = 0;
-    next_event       = 0;
+    clear_run_state();
     key_event        = -1;
     key_base         = 0;
     payload_event    = -1;
@@ -512,12 +428,12 @@ module tb_puppi;
     csr_config_bank1 = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    value                  = random_bits();
-    esum_descriptor        = value[DESC_WIDTH-1:0];
-    esum_neutral_count     = value[80+:CLUSTER_INDEX_WIDTH];
-    esum_neutral_keep      = value[90+:NEUTRALS];
-    esum_neutral_reference = value[90+:NEUTRALS] & value[20+:NEUTRALS];
-    pv_reference_count     = value[72+:CLUSTER_INDEX_WIDTH];
+    noise                  = random_bits();
+    esum_descriptor        = noise[DESC_WIDTH-1:0];
+    esum_neutral_count     = noise[80+:CLUSTER_INDEX_WIDTH];
+    esum_neutral_keep      = noise[90+:NEUTRALS];
+    esum_neutral_reference = noise[90+:NEUTRALS] & noise[20+:NEUTRALS];
+    pv_reference_count     = noise[72+:CLUSTER_INDEX_WIDTH];
     esum_neutral_read_data = '0;
     esum_forward_read_data = '0;
     pv_reference_read_data = '0;
@@ -536,37 +452,22 @@ module tb_puppi;
     for (phase_index = 0; phase_index < phases; phase_index++) begin
       @(negedge clk);
       read_phase(file);
-      close_cycle[0] = cycle + FIRST_EVENT_LEAD;
-      for (int number = 1; number < event_count; number++)
-      close_cycle[number] = close_cycle[number-1] + longint'(gap_cycles[number]);
-      next_event = 0;
       key_event = -1;
-      watchdog_limit = close_cycle[event_count-1] + DRAIN_CYCLES + WATCHDOG_MARGIN;
-      phase_active = 1'b1;
-      while (cycle < close_cycle[event_count-1] + DRAIN_CYCLES) @(negedge clk);
+      run_events();
+      check_started("puppi_start");
       for (int number = 0; number < event_count; number++) begin
-        if (!event_started[number])
-          report_error($sformatf("event %0d: no puppi_start seen", number));
         if (!event_finished[number])
           report_error($sformatf("event %0d: no puppi_done seen", number));
-        if (event_saturated[number] && !event_status_seen[number])
-          report_error($sformatf("event %0d: PUPPI_SATURATE status not seen", number));
         if (event_payload_reads[number] != SLOTS)
           report_error($sformatf(
                        "event %0d: %0d payload reads made", number, event_payload_reads[number]));
       end
-      phase_active = 1'b0;
-      total_events += event_count;
-      repeat (10) @(negedge clk);
+      check_status_seen("PUPPI_SATURATE", event_saturated, event_status_seen);
+      end_phase();
     end
     $fclose(file);
 
-    if (errors == 0) $display("tb_puppi: PASS %0d events, %0d checks", total_events, checks);
-    else begin
-      $display("tb_puppi: FAIL %0d errors, %0d events, %0d checks", errors, total_events, checks);
-      $fatal(1, "tb_puppi: failed");
-    end
-    $finish;
+    finish_run(-1, "checks");
   end
   /* verilator lint_on UNUSEDSIGNAL */
 

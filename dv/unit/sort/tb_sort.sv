@@ -14,9 +14,12 @@ module tb_sort;
   /* verilator lint_off UNUSEDPARAM */
   `include "fu_fields.vh"
   `include "fu_descriptor.vh"
+  `include "fu_csr_map.vh"
   `include "fu_schedule.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam string TB_NAME = "tb_sort";
+  localparam bit REPORT_PHASE = 1'b0;
   localparam TRACKS = 30;
   localparam CANDIDATES = 32;
   localparam PAIR_UNITS = 16;
@@ -82,59 +85,20 @@ module tb_sort;
       .sort_status_set (sort_status_set)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "fu_unit_tb_common.svh"
 
   // ---------------------------------------------------------------------------
   // Case data
   // ---------------------------------------------------------------------------
-  int                       event_count;
-  int                       gap_cycles            [MAX_EVENTS];
-  longint                   close_cycle           [MAX_EVENTS];
-  logic   [ DESC_WIDTH-1:0] event_pv_descriptor   [MAX_EVENTS];
-  logic   [ DESC_WIDTH-1:0] event_puppi_descriptor[MAX_EVENTS];
-  logic   [  KEY_WIDTH-1:0] event_charged         [MAX_EVENTS] [    TRACKS];
-  logic   [  KEY_WIDTH-1:0] event_neutral         [MAX_EVENTS] [     SLOTS];
-  logic   [INDEX_WIDTH-1:0] event_sort_count      [MAX_EVENTS];
-  bit                       event_truncated       [MAX_EVENTS];
-  logic   [INDEX_WIDTH-1:0] event_indices         [MAX_EVENTS] [CANDIDATES];
-  bit                       event_started         [MAX_EVENTS];
-  bit                       event_status_seen     [MAX_EVENTS];
-  bit                       phase_active;
-  bit                       hold_descriptors;
-
-  longint                   cycle;
-  longint                   watchdog_limit;
-  int                       errors;
-  int                       checks;
-
-  function automatic logic [RANDOM_WIDTH-1:0] random_bits();
-    logic [RANDOM_WIDTH-1:0] value;
-    for (int word = 0; word < RANDOM_WIDTH / 32; word++) value[word*32+:32] = $urandom;
-    return value;
-  endfunction
-
-  task automatic report_error(input string text);
-    errors++;
-    if (errors <= REPORT_LIMIT) $display("tb_sort: ERROR cycle %0d: %s", cycle, text);
-  endtask
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic longint offset_of(input int number, input longint offset);
-    return cycle - (close_cycle[number] + offset);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ---------------------------------------------------------------------------
-  // Cycle count and watchdog
-  // ---------------------------------------------------------------------------
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (watchdog_limit != 0 && cycle > watchdog_limit) begin
-      $display("tb_sort: FAIL watchdog at cycle %0d, the run did not complete", cycle);
-      $fatal(1, "tb_sort: watchdog");
-    end
-  end
+  logic [ DESC_WIDTH-1:0] event_pv_descriptor   [MAX_EVENTS];
+  logic [ DESC_WIDTH-1:0] event_puppi_descriptor[MAX_EVENTS];
+  logic [  KEY_WIDTH-1:0] event_charged         [MAX_EVENTS] [    TRACKS];
+  logic [  KEY_WIDTH-1:0] event_neutral         [MAX_EVENTS] [     SLOTS];
+  logic [INDEX_WIDTH-1:0] event_sort_count      [MAX_EVENTS];
+  bit                     event_truncated       [MAX_EVENTS];
+  logic [INDEX_WIDTH-1:0] event_indices         [MAX_EVENTS] [CANDIDATES];
+  bit                     event_status_seen     [MAX_EVENTS];
+  bit                     hold_descriptors;
 
   // ---------------------------------------------------------------------------
   // Charged and neutral key streams
@@ -192,7 +156,6 @@ module tb_sort;
   // ---------------------------------------------------------------------------
   // Sorted index stream, count, descriptor and status
   // ---------------------------------------------------------------------------
-  int     next_event;
   int     stream_event;
   longint stream_base;
 
@@ -261,24 +224,8 @@ module tb_sort;
         report_error("sort_index_valid outside an index stream");
       end
 
-      if (sort_status_set != '0) begin
-        bit claimed;
-        claimed = 1'b0;
-        if (sort_status_set != STATUS_WIDTH'(1) << FLAG_CANDIDATE_TRUNC)
-          report_error($sformatf("status %h seen, only CANDIDATE_TRUNC is expected", sort_status_set
-                       ));
-        for (int number = 0; number < event_count; number++) begin
-          if (event_truncated[number] && offset_of(
-                  number, STATUS_WINDOW_START
-              ) >= 0 && offset_of(
-                  number, STATUS_WINDOW_END
-              ) <= 0) begin
-            claimed = 1'b1;
-            event_status_seen[number] = 1'b1;
-          end
-        end
-        if (!claimed) report_error("CANDIDATE_TRUNC status with no truncated event in flight");
-      end
+      claim_status(sort_status_set, FLAG_CANDIDATE_TRUNC, "CANDIDATE_TRUNC", "truncated",
+                   STATUS_WINDOW_START, STATUS_WINDOW_END, event_truncated, event_status_seen);
     end
   end
 
@@ -286,18 +233,8 @@ module tb_sort;
   // Case file
   // ---------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [RANDOM_WIDTH-1:0] read_value(input int file);
-    logic [RANDOM_WIDTH-1:0] value;
-    value = '0;
-    if ($fscanf(file, "%h", value) != 1) begin
-      $display("tb_sort: FAIL case file ended early or holds an unparsed token");
-      $fatal(1, "tb_sort: case file");
-    end
-    return value;
-  endfunction
-
   task automatic read_case(input int file);
-    logic [RANDOM_WIDTH-1:0] value;
+    logic [CASE_VALUE_WIDTH-1:0] value;
     value = read_value(file);
     event_count = int'(value[31:0]);
     if (event_count > MAX_EVENTS) $fatal(1, "tb_sort: case holds more than %0d events", MAX_EVENTS);
@@ -337,12 +274,7 @@ module tb_sort;
     int          file;
     int unsigned seed;
 
-    cycle            = 0;
-    watchdog_limit   = 0;
-    errors           = 0;
-    checks           = 0;
-    phase_active     = 1'b0;
-    next_event       = 0;
+    clear_run_state();
     stream_event     = -1;
     stream_base      = 0;
     rst_n            = 1'b0;
@@ -363,27 +295,12 @@ module tb_sort;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
-    close_cycle[0] = cycle + FIRST_EVENT_LEAD;
-    for (int number = 1; number < event_count; number++)
-    close_cycle[number] = close_cycle[number-1] + longint'(gap_cycles[number]);
-    watchdog_limit = close_cycle[event_count-1] + DRAIN_CYCLES + WATCHDOG_MARGIN;
-    phase_active   = 1'b1;
-    while (cycle < close_cycle[event_count-1] + DRAIN_CYCLES) @(negedge clk);
-    for (int number = 0; number < event_count; number++) begin
-      if (!event_started[number]) report_error($sformatf("event %0d: no sort_start seen", number));
-      if (event_truncated[number] && !event_status_seen[number])
-        report_error($sformatf("event %0d: CANDIDATE_TRUNC status not seen", number));
-    end
-    phase_active = 1'b0;
+    run_events();
+    check_started("sort_start");
+    check_status_seen("CANDIDATE_TRUNC", event_truncated, event_status_seen);
+    end_phase();
 
-    if (errors == 0 && checks == event_count * CANDIDATES)
-      $display("tb_sort: PASS %0d events, %0d position checks", event_count, checks);
-    else begin
-      $display("tb_sort: FAIL %0d errors, %0d events, %0d of %0d position checks", errors,
-               event_count, checks, event_count * CANDIDATES);
-      $fatal(1, "tb_sort: failed");
-    end
-    $finish;
+    finish_run(total_events * CANDIDATES, "position checks");
   end
   /* verilator lint_on UNUSEDSIGNAL */
 

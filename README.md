@@ -73,12 +73,12 @@ Each figure below names the make target that measured it.
 | Events checked bit-exact at one close every 63 cycles | 10,000 of 10,000 | 10,000 | throughput |
 | Latency from last input word to last output word | 296 cycles on every event and mode | one value, at most 300 | throughput |
 | PUPPI weights within 2/256 of the NumPy float model | 100.0% of 5,987 emitted neutrals in 600 pile-up events, no miss | at least 99% of neutrals | accuracy |
-| Synthesized cells, flattened, macros excluded | 114,347 | under 120,000 | synth |
-| Flip-flops, flattened | 12,804 | under 25,000 | synth |
-| Cells with unit boundaries kept | 121,586 (fu_puppi 54,803, fu_link 19,894, fu_sort 19,321) | not judged | synth |
-| Worst setup slack at 425 MHz, slow corner, before layout | +138 ps | 0 or more | synth |
+| Synthesized cells, flattened, macros excluded | 114,516 | under 120,000 | synth |
+| Flip-flops, flattened | 12,799 | under 25,000 | synth |
+| Cells with unit boundaries kept | 120,946 (fu_puppi 54,932, fu_link 19,894, fu_sort 18,593) | not judged | synth |
+| Worst setup slack at 425 MHz, slow corner, before layout | +77 ps | 0 or more | synth |
 | RAM macros | 23 fakeregfile_128x64, 7 fakeregfile_64x64, 3 fakeregfile_32x46 | | synth |
-| Line and branch coverage of the RTL, exclusions with reasons | 100.0% of lines, 99.7% of branches, all 81 cover points hit | 90% | coverage |
+| Line and branch coverage of the RTL, exclusions with reasons | 100.0% of lines, 100.0% of branches, all 81 cover points hit | 90% | coverage |
 | Formal proofs | 7 of 7 pass, 5 unbounded or by induction, 2 bounded (depths 28 and 70) | | formal |
 | Mutants | 28 killed, 1 proved equivalent by eqy, 1 waived with its reason | every mutant killed or proved equivalent, at most two waived | mutants |
 
@@ -89,10 +89,8 @@ The accuracy figure depends on the logistic table that software programs. The ac
 ## Known issues
 
 * No layout has been run. ``make pnr`` and ``syn/orfs/config.mk`` are written for the reduced build (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) but were not run, so routing, DRC, two-corner timing with port delays and the gate-level start from X in Icarus are not shown.
-* The synthesis timing is before layout. With wires, clock tree and reset buffering the +138 ps slack will shrink, and the worst path runs from the APB address through the register read multiplexer to apb_prdata.
-* fu_puppi takes 54,803 cells with unit boundaries kept, above the plan's share of about 45,000. The total meets the target only in the flattened run.
+* The synthesis timing is before layout. With wires, clock tree and reset buffering the +77 ps slack will shrink, and the worst path runs from the APB address through the register read multiplexer to apb_prdata.
+* fu_puppi takes 54,932 cells with unit boundaries kept, above the plan's share of about 45,000. The total meets the target only in the flattened run.
 * Formal proofs cover fu_out framing, fu_csr bank rules, one fu_in frame tracker and the sorter block at small key widths. The fu_out order proof is bounded at 70 cycles and reaches no drop. There are no proofs of fu_link, fu_esum, fu_pv or fu_puppi.
-* The else arms of the charged-list presence test in fu_sort are never taken in the suite and are not excluded from coverage.
 * A logistic table steeper than about 20 index steps at LOGISTIC_SHIFT 2 misses the accuracy target in the model comparison (98.7% at 16 steps). Software should spread the steep part of the table over at least that many entries.
-* fu_ram_1p has no instance in the design. It is tested by its own unit testbench only.
 * The reduced build keeps the full schedule. Some limits stay fixed there (32 kept neutrals, 30 forward references, EM cluster numbers from 20), and PAIR_UNITS below 16 moves puppi_done earlier.
