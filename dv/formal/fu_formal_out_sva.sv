@@ -245,6 +245,16 @@ module fu_formal_out_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       unresolved != 0 |-> head_age <= head_deadline + 2);
 
+  a_present_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unresolved != 0 && !resolve && (!out_tvalid || last_handshake)
+      && head_age + 1 >= head_schedule && head_age + 1 <= head_deadline |=> presenting);
+
+  a_drop_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unresolved != 0 && !resolve && head_age + 1 == head_deadline
+      |=> !out_tvalid || presenting || out_dropped);
+
   a_candidate_words :
   assert property (@(posedge clk) disable iff (!rst_n)
       handshake && inside_event |-> out_tdata == current_word[words_done[4:0]]);

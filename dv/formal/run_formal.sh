@@ -19,7 +19,7 @@ failed=0
 
 cd "$root"
 
-for tool in sby yosys yosys-abc yices-smt2 timeout; do
+for tool in sby yosys yosys-abc yices-smt2 bitwuzla timeout; do
   if ! command -v "$tool" >/dev/null; then
     echo "formal: $tool not found"
     echo "formal: 0 passed, 1 failed"
@@ -49,7 +49,8 @@ engine() {
   awk '/^\[/ { section = $0; next } section == "[engines]" && NF { print $1 "-" $2; exit }' "$1"
 }
 
-for proof in "${proofs[@]}"; do
+run_proof() {
+  local proof=$1 name mode depth solver bound start code seconds status detail
   name=$(basename "$proof" .sby)
   mode=$(option "$proof" mode)
   depth=$(option "$proof" depth)
@@ -72,14 +73,53 @@ for proof in "${proofs[@]}"; do
   fi
 
   if [ "$status" = PASS ] && [ $code -eq 0 ]; then
-    passed=$((passed + 1))
-    echo "formal: $name $mode $bound $solver PASS ${seconds} s"
+    echo "formal: $name $mode $bound $solver PASS ${seconds} s" > "$build/$name.result"
   else
-    failed=$((failed + 1))
-    detail=$(grep -m 1 -oE 'failed assertion [^ ]+' "$build/$name.log")
-    echo "formal: $name $mode $bound $solver $status ${seconds} s ${detail:+($detail)} see $build/$name.log"
+    detail=$(grep -m 1 -oE '(failed assertion|Assert failed in|Unreached cover statement at) [^ ]+' "$build/$name.log")
+    echo "formal: $name $mode $bound $solver $status ${seconds} s ${detail:+($detail)} see $build/$name.log" \
+      > "$build/$name.result"
   fi
+}
+
+# -----------------------------------------------------------------------------
+# All proofs, up to FORMAL_JOBS at a time
+# -----------------------------------------------------------------------------
+# The longest proofs start first so that the pool drains evenly.
+cores=$(nproc)
+parallel=${FORMAL_JOBS:-$((cores < 4 ? cores : 4))}
+run_start=$(date +%s)
+ordered=()
+for proof in "${proofs[@]}"; do
+  weight=$(option "$proof" depth)
+  printf '%s %s\n' "${weight:-0}" "$proof"
+done | sort -rn -k 1,1 > "$build/order.txt"
+while read -r _ proof; do
+  ordered+=("$proof")
+done < "$build/order.txt"
+
+for proof in "${ordered[@]}"; do
+  rm -f "$build/$(basename "$proof" .sby).result"
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    wait -n
+  done
+  run_proof "$proof" &
+done
+wait
+
+for proof in "${proofs[@]}"; do
+  name=$(basename "$proof" .sby)
+  if [ -f "$build/$name.result" ]; then
+    line=$(cat "$build/$name.result")
+  else
+    line="formal: $name ERROR no result"
+  fi
+  echo "$line"
+  case "$line" in
+    *" PASS "*) passed=$((passed + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
 done
 
+echo "formal: wall time $(($(date +%s) - run_start)) s with up to $parallel proofs at a time"
 echo "formal: $passed passed, $failed failed"
 [ $failed -eq 0 ]

@@ -79,7 +79,7 @@ Each figure below names the make target that measured it.
 | Worst setup slack at 425 MHz, slow corner, before layout | +77 ps | 0 or more | synth |
 | RAM macros | 23 fakeregfile_128x64, 7 fakeregfile_64x64, 3 fakeregfile_32x46 | | synth |
 | Line and branch coverage of the RTL, exclusions with reasons | 100.0% of lines, 100.0% of branches, all 81 cover points hit | 90% | coverage |
-| Formal proofs | 7 of 7 pass, 5 unbounded or by induction, 2 bounded (depths 28 and 70) | | formal |
+| Formal proofs and covers | 14 of 14 pass: 8 proofs unbounded or by induction, 3 bounded (depths 28, 70 and 120), 3 cover runs | | formal |
 | Mutants | 28 killed, 1 proved equivalent by eqy, 1 waived with its reason | every mutant killed or proved equivalent, at most two waived | mutants |
 
 The cell total that is judged comes from the flattened synthesis, which optimizes across unit boundaries as the layout flow does. The run that keeps unit boundaries gives the per-unit split and the timing. Its timing uses an ideal clock and no wire load, and leaves out the unbuffered reset net.
@@ -91,6 +91,6 @@ The accuracy figure depends on the logistic table that software programs. The ac
 * No layout has been run. ``make pnr`` and ``syn/orfs/config.mk`` are written for the reduced build (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) but were not run, so routing, DRC, two-corner timing with port delays and the gate-level start from X in Icarus are not shown.
 * The synthesis timing is before layout. With wires, clock tree and reset buffering the +77 ps slack will shrink, and the worst path runs from the APB address through the register read multiplexer to apb_prdata.
 * fu_puppi takes 54,932 cells with unit boundaries kept, above the plan's share of about 45,000. The total meets the target only in the flattened run.
-* Formal proofs cover fu_out framing, fu_csr bank rules, one fu_in frame tracker and the sorter block at small key widths. The fu_out order proof is bounded at 70 cycles and reaches no drop. There are no proofs of fu_link, fu_esum, fu_pv or fu_puppi.
+* Formal proofs cover fu_out framing, order and drops, fu_csr bank rules, one fu_in frame tracker, the sorter block at small key widths, the cluster track sums of fu_esum_accumulate, the fu_link minimum tree and the muon arbitration at 4 tracks. The order and drop proofs are bounded at 70 and 120 cycles, so they see at most two events. There are no proofs of fu_pv or fu_puppi, nor of the filter in fu_esum that turns link results into updates.
 * A logistic table steeper than about 20 index steps at LOGISTIC_SHIFT 2 misses the accuracy target in the model comparison (98.7% at 16 steps). Software should spread the steep part of the table over at least that many entries.
 * The reduced build keeps the full schedule. Some limits stay fixed there (32 kept neutrals, 30 forward references, EM cluster numbers from 20), and PAIR_UNITS below 16 moves puppi_done earlier.
