@@ -9,8 +9,9 @@ RTL_LIST   := rtl/fu.f
 INCLUDE    := rtl/include
 TOP        := fu_top
 REDUCED    := -GTRACKS=8 -GHADRONIC=6 -GEM=4 -GMUONS=2
+PNR_UNITS  ?= fu_csr fu_out fu_pv fu_esum fu_in fu_sort fu_link
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top accuracy accuracy-model throughput coverage formal mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top accuracy accuracy-model throughput coverage formal mutants synth pnr gate clean
 
 all: lint elab test
 
@@ -78,8 +79,17 @@ synth:
 	bash syn/synth.sh $(BUILD)/synth/hierarchical
 	FU_SYNTH_FLATTEN=1 bash syn/synth.sh $(BUILD)/synth/flat
 
+# The reduced fu_top is synthesized by the layout flow for its cell count and
+# the gate netlist. The units are laid out one by one at full size.
 pnr:
-	bash syn/orfs/run_pnr.sh $(BUILD)/pnr
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
+	  WORK_HOME=$(abspath $(BUILD))/pnr synth
+	status=0; for unit in $(PNR_UNITS); do \
+	  FU_PNR_UNIT=$$unit bash syn/orfs/run_pnr.sh $(BUILD)/pnr || status=1; \
+	done; exit $$status
+
+gate:
+	bash dv/gate/run_gate.sh $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

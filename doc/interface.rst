@@ -294,7 +294,7 @@ Whenever one event's words are held with ``out_tvalid`` high and ``out_tready`` 
 Event close
 ===========
 
-Each link keeps at most one complete frame that has not closed (pending). An event closes when all five links hold pending frames with the same event ID and the enable bit is set in cycle C. C is the cycle of the last word that completed the set. Any word from cycle C + 1 on belongs to the next frames. A header in cycle C on another link replaces that link's pending frame at once, so the set is not complete and no close happens. The close is accepted, or discarded, with the clock edge that ends cycle C + 3. The bank tag, a pending swap, the busy state and DISCARD_COUNT change at that edge, and an APB access completing at or before it sees the state before the close.
+Each link keeps at most one complete frame that has not closed (pending). An event closes when all five links hold pending frames with the same event ID and the enable bit is set in cycle C. C is the cycle of the last word that completed the set. Any word from cycle C + 1 on belongs to the next frames. A header in cycle C on another link replaces that link's pending frame at once, so the set is not complete and no close happens. The close is accepted, or discarded, with the clock edge that ends cycle C + 3. The bank tag, a pending swap, the busy state and DISCARD_COUNT change at that edge. An APB write completing at or before that edge, and a read completing at or before the edge after it, see the state before the close.
 
 The enable bit is sampled in cycle C only. A write completing in cycle C changes the bit at the edge that ends C, after the sample, so clearing the bit in cycle C or later never stops a close, and setting it in cycle C is too late for one.
 
@@ -309,7 +309,7 @@ Every value that the datapath reads for an event sits in one of two configuratio
 
 The block is idle when the enable bit is clear, no event is in flight and no accepted close is under way. A close is under way from cycle C + 1 to cycle C + 3, before its effects at the edge that ends C + 3, so an APB access completing in those cycles never finds the block idle.
 
-A write to a bank register or table returns PSLVERR and changes nothing unless the bank is writable. A bank is writable when the block is idle, or when it is neither the active bank nor busy and no swap is pending. An APB read of a table returns PSLVERR when the bank is busy. Register reads of either bank are always allowed.
+A write to a bank register or table returns PSLVERR and changes nothing unless the bank is writable. A bank is writable when the block is idle, or when it is neither the active bank nor busy and no swap is pending. An APB read of a table returns PSLVERR when the bank is busy in the cycle before the read completes. Register reads of either bank are always allowed.
 
 While the block is idle, a swap request takes effect at once. Otherwise it stays pending until the next accepted close. Setting the enable bit, which is a write that changes ENABLE from 0 to 1, discards every open and pending frame, including a frame whose header is sampled at the edge that completes the enable write, and each link then waits for its next header. While the enable bit is clear, frames are tracked and no event closes. Framing errors found then still set the sticky bit and flag the first accepted event after enable.
 
@@ -326,7 +326,7 @@ Registers
 Access
 ------
 
-Registers are 32 bits wide at word-aligned addresses. Register accesses complete with no wait state. A table read completes with one wait state. ``apb_pstrb`` selects the bytes of a register write, and bytes with a clear strobe keep their value. A table write needs strobes for every byte of the entry (byte 0 for LOGISTIC, bytes 0 and 1 for GAIN) and returns PSLVERR with no change otherwise. Unmapped addresses and addresses with bits 1:0 set return PSLVERR, and read data is zero then. Reserved bits read as zero. Writes to read-only registers are ignored and return no error. ``apb_pprot`` is ignored.
+Registers are 32 bits wide at word-aligned addresses. A write completes with no wait state. A read completes with one wait state, or with two when it is a table read whose bank is not busy in its first access cycle, because that read goes to the table RAM. The data and PSLVERR of a read are registered in the cycle before it completes, so a read returns the state before the clock edge that precedes its completion. ``apb_pstrb`` selects the bytes of a register write, and bytes with a clear strobe keep their value. A table write needs strobes for every byte of the entry (byte 0 for LOGISTIC, bytes 0 and 1 for GAIN) and returns PSLVERR with no change otherwise. Unmapped addresses and addresses with bits 1:0 set return PSLVERR, and read data is zero then. Reserved bits read as zero. Writes to read-only registers are ignored and return no error. ``apb_pprot`` is ignored.
 
 Control and status
 ------------------

@@ -120,6 +120,8 @@ module fu_csr #(
   // Access decision
   // ---------------------------------------------------------------------------
   reg table_wait;
+  reg read_done;
+  reg read_error;
 
   wire table_read = hit_table & ~apb_pwrite;
   wire gain_strobes = (apb_pstrb[1:0] == 2'b11);
@@ -130,18 +132,26 @@ module fu_csr #(
   wire error = ~mapped | refuse_write | refuse_strobe | refuse_read;
   wire needs_wait = mapped & table_read & ~target_busy;
 
-  assign apb_pready  = rst_n & access_phase & (~needs_wait | table_wait);
-  assign apb_pslverr = apb_pready & error;
+  // Reads complete from registered data and error, one cycle after the cycle
+  // that decides them. Writes complete in their first access cycle.
+  assign apb_pready  = rst_n & access_phase & (apb_pwrite | read_done);
+  assign apb_pslverr = apb_pready & (apb_pwrite ? error : read_error);
 
   wire complete = apb_pready;
   wire write_commit = complete & apb_pwrite & ~error;
-  wire issue_table_read = access_phase & needs_wait & ~table_wait;
+  wire read_access = access_phase & ~apb_pwrite & ~read_done;
+  wire issue_table_read = read_access & needs_wait & ~table_wait;
+  wire read_capture = read_access & (~needs_wait | table_wait);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_wait <= 1'b0;
+      read_done  <= 1'b0;
+      read_error <= 1'b0;
     end else begin
       table_wait <= issue_table_read;
+      read_done  <= read_capture;
+      read_error <= read_capture & error;
     end
   end
 
@@ -445,25 +455,36 @@ module fu_csr #(
       ? {22'd0, (target_bank ? gain_read_data1 : gain_read_data0)}
       : {24'd0, (target_bank ? logistic_read_data1 : logistic_read_data0)};
 
+  reg [31:0] read_word;
+
   always @(*) begin
-    apb_prdata = 32'd0;
-    if (complete && !apb_pwrite && !error) begin
-      if (hit_control) begin
-        case (apb_paddr[4:2])
-          3'd0:    apb_prdata = {30'd0, swap_pending, csr_enable};
-          3'd1:    apb_prdata = status_word;
-          3'd2:    apb_prdata = {21'd0, sticky};
-          3'd3:    apb_prdata = {21'd0, irq_enable};
-          3'd4:    apb_prdata = event_count;
-          3'd5:    apb_prdata = drop_count;
-          3'd6:    apb_prdata = discard_count;
-          default: apb_prdata = config_id;
-        endcase
-      end else if (hit_register) begin
-        apb_prdata = selected_register;
-      end else begin
-        apb_prdata = table_word;
-      end
+    read_word = 32'd0;
+    if (hit_control) begin
+      case (apb_paddr[4:2])
+        3'd0:    read_word = {30'd0, swap_pending, csr_enable};
+        3'd1:    read_word = status_word;
+        3'd2:    read_word = {21'd0, sticky};
+        3'd3:    read_word = {21'd0, irq_enable};
+        3'd4:    read_word = event_count;
+        3'd5:    read_word = drop_count;
+        3'd6:    read_word = discard_count;
+        default: read_word = config_id;
+      endcase
+    end else if (hit_register) begin
+      read_word = selected_register;
+    end else begin
+      read_word = table_word;
+    end
+  end
+
+  // Read data register, zero outside a completing read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_prdata <= 32'd0;
+    end else if (read_capture && !error) begin
+      apb_prdata <= read_word;
+    end else begin
+      apb_prdata <= 32'd0;
     end
   end
 

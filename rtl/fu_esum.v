@@ -74,9 +74,12 @@ module fu_esum #(
   localparam BIN_LAST = 7;
 
   // The scan reads a cluster sum only after the last track of the event has
-  // been written back, three cycles after the last result.
-  localparam SCAN_DELAY = TRACKS + 3;
+  // been written back, three cycles after the last result. At small track
+  // counts it starts later, so that it ends before the next event's handover.
   localparam DONE_DELAY = ESUM_DONE_OFFSET - LINK_START_OFFSET;
+  localparam WRITEBACK_DELAY = TRACKS + 3;
+  localparam OVERLAP_DELAY = DONE_DELAY - EVENT_INTERVAL + 2;
+  localparam SCAN_DELAY = (WRITEBACK_DELAY > OVERLAP_DELAY) ? WRITEBACK_DELAY : OVERLAP_DELAY;
   localparam SCAN_LAST = SCAN_DELAY + NEUTRALS - 1;
 
   // Sizes a schedule count; the counts are far below the phase range.

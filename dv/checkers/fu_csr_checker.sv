@@ -39,7 +39,7 @@ module fu_csr_checker (
   assert property (error_with_ready);
 
   property table_read_completes;
-    @(posedge clk) disable iff (!rst_n) issue_table_read |=> apb_pready;
+    @(posedge clk) disable iff (!rst_n) issue_table_read |=> ##1 apb_pready;
   endproperty
   assert property (table_read_completes);
 

@@ -200,6 +200,7 @@ module fu_formal_csr #(
   // Enable, active bank and swap from the bank rules
   // ---------------------------------------------------------------------------
   wire        idle = ~model_enable & ~busy0 & ~busy1 & ~in_closing;
+  wire        idle_pipeline = ~busy0 & ~busy1;
   wire        writable0 = idle | (model_active & ~model_pending & ~busy0);
   wire        writable1 = idle | (~model_active & ~model_pending & ~busy1);
   wire        target_writable = target1 ? writable1 : writable0;
@@ -232,18 +233,27 @@ module fu_formal_csr #(
   // ---------------------------------------------------------------------------
   // Previous configuration and write permission
   // ---------------------------------------------------------------------------
-  reg [CFG_WIDTH-1:0] config0_q;
-  reg [CFG_WIDTH-1:0] config1_q;
-  reg                 write0_allowed_q;
-  reg                 write1_allowed_q;
-  reg                 table_read_q;
+  reg  [CFG_WIDTH-1:0] config0_q;
+  reg  [CFG_WIDTH-1:0] config1_q;
+  reg                  write0_allowed_q;
+  reg                  write1_allowed_q;
+  reg                  table_issued_q;
+  reg                  table_second_q;
+  reg                  target_busy_q;
+  reg  [          4:0] status_q;
+
+  // An access phase that follows a setup phase or a reset starts a transfer
+  wire                 first_access = access & ~(access_q & reset_q);
 
   always @(posedge clk) begin
     config0_q        <= csr_config_bank0;
     config1_q        <= csr_config_bank1;
     write0_allowed_q <= rst_n & done & ~apb_pslverr & bank_write & ~target1 & writable0;
     write1_allowed_q <= rst_n & done & ~apb_pslverr & bank_write & target1 & writable1;
-    table_read_q     <= rst_n & access & table_read & ~apb_pready;
+    table_issued_q   <= rst_n & first_access & table_read & ~target_busy;
+    table_second_q   <= rst_n & access & table_issued_q;
+    target_busy_q    <= target_busy;
+    status_q         <= {idle_pipeline, busy1, busy0, model_pending, model_active};
   end
 
   // ---------------------------------------------------------------------------
@@ -255,11 +265,9 @@ module fu_formal_csr #(
   a_busy1_count :
   assert property (@(posedge clk) !rst_n || u_csr.busy_count1 == flight1);
 
+  // A read returns the state of the cycle before it completes
   a_status_busy :
-  assert property (@(posedge clk) !done || !status_read
-                   || apb_prdata[4:0] == {idle_pipeline, busy1, busy0, model_pending, model_active});
-
-  wire idle_pipeline = ~busy0 & ~busy1;
+  assert property (@(posedge clk) !done || !status_read || apb_prdata[4:0] == status_q);
 
   // ---------------------------------------------------------------------------
   // Bank control follows the rules
@@ -319,7 +327,7 @@ module fu_formal_csr #(
                    || !busy1);
 
   a_busy_table_read_errors :
-  assert property (@(posedge clk) !done || !table_read || !target_busy || apb_pslverr);
+  assert property (@(posedge clk) !done || !table_read || !target_busy_q || apb_pslverr);
 
   // ---------------------------------------------------------------------------
   // APB completion
@@ -342,19 +350,25 @@ module fu_formal_csr #(
   a_write_reads_zero :
   assert property (@(posedge clk) !done || !apb_pwrite || apb_prdata == 32'd0);
 
-  a_register_no_wait :
-  assert property (@(posedge clk) !rst_n || !access || table_read || apb_pready);
+  a_write_no_wait :
+  assert property (@(posedge clk) !rst_n || !access || !apb_pwrite || apb_pready);
 
-  a_table_read_first_waits :
-  assert property (@(posedge clk) !rst_n || !access || !table_read || table_read_q || target_busy
-                   || !apb_pready);
+  a_read_first_waits :
+  assert property (@(posedge clk) !first_access || apb_pwrite || !apb_pready);
 
-  a_table_read_busy_no_wait :
-  assert property (@(posedge clk) !rst_n || !access || !table_read || table_read_q || !target_busy
-                   || (apb_pready && apb_pslverr));
+  a_read_one_wait :
+  assert property (@(posedge clk) !rst_n || !access || first_access || apb_pwrite || table_issued_q
+                   || table_second_q || apb_pready);
 
-  a_table_read_second_done :
-  assert property (@(posedge clk) !rst_n || !access || !table_read_q || apb_pready);
+  a_table_read_busy_one_wait :
+  assert property (@(posedge clk) !rst_n || !access || first_access || !table_read
+                   || table_issued_q || table_second_q || apb_pslverr);
+
+  a_table_read_second_waits :
+  assert property (@(posedge clk) !access || !table_issued_q || !apb_pready);
+
+  a_table_read_third_done :
+  assert property (@(posedge clk) !rst_n || !access || !table_second_q || apb_pready);
 
   a_bank_register_read_allowed :
   assert property (@(posedge clk) !done || apb_pwrite || !mapped || !bank_register || !apb_pslverr);

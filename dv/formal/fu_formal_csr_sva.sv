@@ -104,19 +104,34 @@ module fu_formal_csr_sva (
     end
   end
 
-  reg write0_allowed_q;
-  reg write1_allowed_q;
-  reg table_read_q;
+  reg        write0_allowed_q;
+  reg        write1_allowed_q;
+  reg        access_q;
+  reg        table_issued_q;
+  reg        table_second_q;
+  reg        target_busy_q;
+  reg  [4:0] status_q;
+
+  // An access phase that follows a setup phase or a reset starts a transfer
+  wire       first_access = access && !access_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write0_allowed_q <= 1'b0;
       write1_allowed_q <= 1'b0;
-      table_read_q     <= 1'b0;
+      access_q         <= 1'b0;
+      table_issued_q   <= 1'b0;
+      table_second_q   <= 1'b0;
+      target_busy_q    <= 1'b0;
+      status_q         <= 5'd0;
     end else begin
       write0_allowed_q <= done && !apb_pslverr && bank_write && !target1 && writable0;
       write1_allowed_q <= done && !apb_pslverr && bank_write && target1 && writable1;
-      table_read_q     <= access && table_read && !apb_pready;
+      access_q         <= access;
+      table_issued_q   <= first_access && table_read && !target_busy;
+      table_second_q   <= access && table_issued_q;
+      target_busy_q    <= target_busy;
+      status_q         <= {!busy0 && !busy1, busy1, busy0, model_pending, model_active};
     end
   end
 
@@ -133,10 +148,10 @@ module fu_formal_csr_sva (
   a_busy1_count :
   assert property (@(posedge clk) disable iff (!rst_n) busy_count1 == flight1);
 
+  // A read returns the state of the cycle before it completes
   a_status_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done && status_read
-      |-> apb_prdata[4:0] == {!busy0 && !busy1, busy1, busy0, model_pending, model_active});
+      done && status_read |-> apb_prdata[4:0] == status_q);
 
   a_enable_model :
   assert property (@(posedge clk) disable iff (!rst_n) csr_enable == model_enable);
@@ -187,7 +202,7 @@ module fu_formal_csr_sva (
 
   a_busy_table_read_errors :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done && table_read && target_busy |-> apb_pslverr);
+      done && table_read && target_busy_q |-> apb_pslverr);
 
   // ---------------------------------------------------------------------------
   // APB completion
@@ -210,19 +225,25 @@ module fu_formal_csr_sva (
   a_write_reads_zero :
   assert property (@(posedge clk) done && apb_pwrite |-> apb_prdata == 32'd0);
 
-  a_register_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !table_read |-> apb_pready);
+  a_write_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) access && apb_pwrite |-> apb_pready);
 
-  a_table_read_first_waits :
+  a_read_first_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) first_access && !apb_pwrite |-> !apb_pready);
+
+  a_read_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access && table_read && !table_read_q && !target_busy |-> !apb_pready);
+      access && !first_access && !apb_pwrite && !table_issued_q && !table_second_q |-> apb_pready);
 
-  a_table_read_busy_no_wait :
+  a_table_read_busy_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access && table_read && !table_read_q && target_busy |-> apb_pready && apb_pslverr);
+      access && !first_access && table_read && !table_issued_q && !table_second_q |-> apb_pslverr);
 
-  a_table_read_second_done :
-  assert property (@(posedge clk) disable iff (!rst_n) access && table_read_q |-> apb_pready);
+  a_table_read_second_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) access && table_issued_q |-> !apb_pready);
+
+  a_table_read_third_done :
+  assert property (@(posedge clk) disable iff (!rst_n) access && table_second_q |-> apb_pready);
 
   a_bank_register_read_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)

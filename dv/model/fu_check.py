@@ -193,6 +193,7 @@ class Checker:
     def run(self):
         model = self.model
         cycles = self.cycles
+        self.sample_reads()
         order = sorted(cycles)
         if order and cycles[order[0]].reset != 0:
             self.fail(None, "log: rst_n is not asserted at the first edge")
@@ -254,6 +255,19 @@ class Checker:
 
             if entry.apb is not None:
                 self.check_apb(cycle, entry.apb, expect)
+
+    def sample_reads(self):
+        """Move each read to the edge before its completion, where its data and PSLVERR are taken."""
+        for cycle in sorted(self.cycles):
+            entry = self.cycles[cycle]
+            if entry.apb is None or entry.apb[0]:
+                continue
+            sample = self.cycles.setdefault(cycle - 1, Cycle())
+            if sample.apb is not None:
+                self.fail(None, "apb cycle %d: read completes one cycle after another transfer" % cycle)
+                continue
+            sample.apb = entry.apb
+            entry.apb = None
 
     def check_apb(self, cycle, seen, expect):
         write, address, data, strobes, error = seen

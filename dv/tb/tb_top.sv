@@ -5,11 +5,11 @@
 module tb_top;
   import fu_tb_pkg::*;
 
-  localparam int TRACKS = 30;
-  localparam int HADRONIC = 20;
-  localparam int EM = 15;
-  localparam int MUONS = 4;
-  localparam int PAIR_UNITS = 16;
+  parameter int TRACKS = 30;
+  parameter int HADRONIC = 20;
+  parameter int EM = 15;
+  parameter int MUONS = 4;
+  parameter int PAIR_UNITS = 16;
   localparam int CANDIDATES = 32;
 
   localparam int unsigned WATCHDOG_MARGIN = 20000;

@@ -366,7 +366,7 @@ def recipe_close_spacing(builder):
         content = small_content(rng) if small else random_content(rng, full)
         event = add(builder, content, gap)
         if index == 12:
-            # this event is discarded: reads completing at C + 3 and C + 4
+            # this event is discarded: reads sampling at C + 3 and C + 4
             apb_read(event, 2, ADDRESS_DISCARD_COUNT)
         if index == 15:
             apb_read(event, 3, ADDRESS_DISCARD_COUNT)

@@ -456,7 +456,10 @@ def transfer_cycles(actions):
         kind, address = text.split()[:2]
         offset = int(address, 16) & 0x3FFF
         table = int(address, 16) >= 0x4000 and offset >= 0x400
-        total += 3 if kind == "R" and table else 2
+        if kind == "W":
+            total += 2
+        else:
+            total += 4 if table else 3
     return total
 
 
@@ -511,9 +514,9 @@ def recipe_apb_retire_edge(builder):
     distinct_modes(builder.banks[1], 1)
     latency = 296
     gap = 500
-    # (setup offset from the close, transfer). A transfer completes one cycle
-    # after its setup, a table read of a busy bank too, because PSLVERR
-    # takes no wait state.
+    # (setup offset from the close, transfer). A write completes one cycle
+    # after its setup. A read, a table read of a busy bank too, takes its data
+    # and PSLVERR then and completes one cycle later.
     probes = [
         (latency - 1, read(ADDRESS_STATUS)),
         (latency, read(ADDRESS_STATUS)),

@@ -1,11 +1,23 @@
 # =============================================================================
 # config.mk
-# OpenROAD flow settings for a reduced-size build
+# OpenROAD flow settings for the reduced build and single units
 # =============================================================================
 FU_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
+# FU_PNR_UNIT names one unit to lay out alone at full size. Left empty, the
+# flow takes fu_top at the reduced size below.
+FU_PNR_UNIT ?=
+
+ifeq ($(strip $(FU_PNR_UNIT)),)
 # Top-level parameters of the reduced build, as name and value pairs
 FU_PNR_PARAMS ?= TRACKS 8 HADRONIC 6 EM 4 MUONS 2
+FU_PNR_NAME   := fu_top
+FU_PNR_NICK   := fusilier_pf
+else
+FU_PNR_PARAMS ?=
+FU_PNR_NAME   := $(FU_PNR_UNIT)
+FU_PNR_NICK   := fusilier_pf_$(patsubst fu_%,%,$(FU_PNR_UNIT))
+endif
 
 # Register files that the RAM wrapper can select for a 1R1W store
 FU_MACROS ?= fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
@@ -18,8 +30,8 @@ FU_FILE_LIST := $(shell awk '!/^[[:space:]]*(\/\/|\#)/ { for (i = 1; i <= NF; i+
 # Design
 # -----------------------------------------------------------------------------
 export PLATFORM             = asap7
-export DESIGN_NAME         ?= fu_top
-export DESIGN_NICKNAME     ?= fusilier_pf
+export DESIGN_NAME          = $(FU_PNR_NAME)
+export DESIGN_NICKNAME      = $(FU_PNR_NICK)
 export VERILOG_FILES        = $(sort $(foreach file,$(FU_FILE_LIST),$(if $(filter /%,$(file)),$(file),$(FU_ROOT)/$(file))))
 export VERILOG_INCLUDE_DIRS = $(FU_ROOT)/rtl/include
 export VERILOG_DEFINES      = -D FU_ASAP7_MACROS

@@ -1,18 +1,114 @@
 #!/usr/bin/env bash
 # =============================================================================
 # run_pnr.sh
-# Place and route of the reduced build through OpenROAD
+# Place and route with routing, DRC and two-corner timing checks
 # =============================================================================
+#
+# Usage: syn/orfs/run_pnr.sh [--check] [work folder]
+# --check reads the reports of a finished run without running the flow.
+# FU_PNR_UNIT=<unit> lays out that unit alone instead of the reduced fu_top.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
+check_only=0
+if [ "${1:-}" = "--check" ]; then
+  check_only=1
+  shift
+fi
 work=${1:-$root/build/pnr}
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
 
-[ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || {
-  echo "run_pnr: OpenROAD-flow-scripts not found, FLOW_HOME is '${FLOW_HOME:-}'" >&2
+fail() {
+  echo "run_pnr: $*" >&2
   exit 1
 }
 
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/orfs/config.mk" WORK_HOME="$work" finish
+[ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] ||
+  fail "OpenROAD-flow-scripts not found, FLOW_HOME is '${FLOW_HOME:-}'"
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/orfs/config.mk" WORK_HOME="$work")
+
+# -----------------------------------------------------------------------------
+# Flow
+# -----------------------------------------------------------------------------
+if [ $check_only -eq 0 ]; then
+  "${flow[@]}" finish || fail "flow failed, see $work/logs"
+fi
+
+folder() {
+  "${flow[@]}" --no-print-directory "print-$1" | sed -n "s|^$1: ||p"
+}
+results=$(folder RESULTS_DIR)
+reports=$(folder REPORTS_DIR)
+logs=$(folder LOG_DIR)
+[ -f "$results/6_final.odb" ] || fail "no final layout in $results"
+
+"${flow[@]}" --no-print-directory run RUN_SCRIPT="$root/syn/orfs/corner_timing.tcl" \
+  RUN_LOG_NAME_STEM=7_corner_timing >/dev/null || fail "corner timing failed, see $logs/7_corner_timing.log"
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+drc_report=$reports/5_route_drc.rpt
+route_log=$logs/5_2_route.log
+corner_report=$reports/7_corner_timing.rpt
+finish_report=$reports/6_finish.rpt
+for file in "$drc_report" "$route_log" "$corner_report" "$finish_report"; do
+  [ -f "$file" ] || fail "missing report $file"
+done
+
+drc_count=$(grep -c '^violation type:' "$drc_report" || true)
+logged_drc=$(sed -n 's/.*Number of violations = \([0-9]*\)\.*$/\1/p' "$route_log" | tail -n 1)
+[ -n "$logged_drc" ] || fail "no violation count in $route_log"
+[ "$drc_count" -eq "$logged_drc" ] ||
+  fail "$drc_report lists $drc_count violations, $route_log counts $logged_drc"
+
+flow_setup_ws=$(awk '$1 == "worst" && $2 == "slack" && $3 == "max" { print $4 }' "$finish_report")
+[ -n "$flow_setup_ws" ] || fail "no worst setup slack in $finish_report"
+
+# Every line of the corner report is read, and one it does not know fails.
+summary=$(awk -v drc="$drc_count" -v flow_ws="$flow_setup_ws" -v corners="WC BC" '
+  function number(text) {
+    if (text !~ /^-?[0-9]+(\.[0-9]+)?$/) { bad = bad " unparsed number " text; return 0 }
+    return text + 0
+  }
+  $1 == "parasitics" && NF == 2 { parasitics = $2; next }
+  $1 == "signal_nets" && NF == 2 { nets = number($2); next }
+  $1 == "routed" && NF == 2 { routed = $2; next }
+  $1 == "corner" && NF == 10 && $3 == "setup_ws" && $5 == "setup_tns" && $7 == "hold_ws" && $9 == "hold_tns" {
+    seen[$2] = 1
+    setup[$2] = number($4); setup_tns[$2] = number($6)
+    hold[$2] = number($8); hold_tns[$2] = number($10)
+    next
+  }
+  $1 == "end" && NF == 1 { ended = 1; next }
+  { bad = bad " unparsed line \"" $0 "\"" }
+  END {
+    if (!ended) bad = bad " report has no end line"
+    if (parasitics == "") bad = bad " no parasitics line"
+    if (routed == "") bad = bad " no routed line"
+    result = "PASS"
+    printf "%-28s %s\n", "parasitics", parasitics
+    printf "%-28s %d %s\n", "signal nets", nets, (routed == "1" ? "all routed" : "NOT all routed")
+    if (routed != "1") result = "FAIL"
+    printf "%-28s %d\n", "router DRC violations", drc
+    if (drc != 0) result = "FAIL"
+    count = split(corners, names, " ")
+    worst = ""
+    for (i = 1; i <= count; i++) {
+      c = names[i]
+      if (!(c in seen)) { bad = bad " no figures for corner " c; continue }
+      printf "%-28s WNS %.2f ps, TNS %.2f ps\n", "setup " c, setup[c], setup_tns[c]
+      printf "%-28s WNS %.2f ps, TNS %.2f ps\n", "hold " c, hold[c], hold_tns[c]
+      if (setup[c] < 0 || hold[c] < 0) result = "FAIL"
+      if (worst == "" || setup[c] < worst) worst = setup[c]
+    }
+    # The flow reports the worst setup slack over all corners.
+    if (worst != "" && (worst - number(flow_ws) > 0.5 || number(flow_ws) - worst > 0.5))
+      bad = bad " corner setup slack " worst " differs from the flow report " flow_ws
+    if (bad != "") { print "error:" bad; result = "FAIL" }
+    print "pnr: " result
+  }' "$corner_report")
+
+echo "$summary" | tee "$reports/pnr_summary.txt"
+[ "$(echo "$summary" | tail -n 1)" = "pnr: PASS" ]

@@ -1,0 +1,106 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_gate.sh
+# Gate-level test and reset check of the layout netlist
+# =============================================================================
+#
+# Usage: dv/gate/run_gate.sh [build folder]
+# The netlist is the final netlist of a layout of the reduced fu_top where one
+# exists, and otherwise the netlist of the layout flow's synthesis of it, both
+# from make pnr. FU_GATE_NETLIST names another netlist of the same build,
+# FU_GATE_TEST the top-level test.
+set -u -o pipefail
+
+repository=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$repository" || exit 2
+build=${1:-build}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+work=$build/gate
+results=$build/pnr/results/asap7/fusilier_pf/base
+netlist=${FU_GATE_NETLIST:-$results/6_final.v}
+if [ -z "${FU_GATE_NETLIST:-}" ] && [ ! -f "$netlist" ]; then
+  netlist=$results/1_2_yosys.v
+fi
+test_name=${FU_GATE_TEST:-back_to_back_full}
+
+fail() {
+  echo "gate: $*" >&2
+  echo "gate: FAIL"
+  exit 1
+}
+
+for tool in verilator iverilog vvp python3; do
+  command -v "$tool" >/dev/null || fail "$tool not found"
+done
+[ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+shopt -s nullglob
+cell_models=("$cells"/asap7sc7p5t_*_RVT_*.v "$cells"/empty.v)
+[ ${#cell_models[@]} -eq 6 ] || fail "ASAP7 cell models not found in $cells"
+[ -s "$netlist" ] || fail "netlist $netlist not found, run make pnr first"
+mapfile -t macro_models < <(grep -v -E '^\s*($|#|//)' dv/models/asap7/models.f)
+
+# Sizes of the laid-out build, as the layout configuration gives them
+read -r -a sizes < <(awk '$1 == "FU_PNR_PARAMS" {
+  for (i = 3; i < NF; i += 2) printf "%s=%s ", $i, $(i + 1) }' syn/orfs/config.mk)
+[ ${#sizes[@]} -eq 4 ] || fail "FU_PNR_PARAMS not found in syn/orfs/config.mk"
+config_id=0
+for size in "${sizes[@]}"; do
+  case "${size%%=*}" in
+    TRACKS) config_id=$((config_id | ${size#*=})) ;;
+    HADRONIC) config_id=$((config_id | ${size#*=} << 8)) ;;
+    EM) config_id=$((config_id | ${size#*=} << 16)) ;;
+    MUONS) config_id=$((config_id | ${size#*=} << 24)) ;;
+  esac
+done
+rm -rf "$work"
+mkdir -p "$work"
+echo "gate: netlist $netlist, ${sizes[*]}"
+
+# -----------------------------------------------------------------------------
+# Top-level test in Verilator
+# -----------------------------------------------------------------------------
+# The netlist's fu_top has no parameters, so the testbench's overrides of its
+# sizes are dropped (PINNOTFOUND). The testbench writes its own sizes to the
+# log, and the model checks the netlist at those sizes. The bound checkers
+# name RTL modules and are left out.
+arguments=(--binary --timing -Wno-fatal -Wno-PINNOTFOUND -j 2 --timescale 1ns/10ps
+  --x-assign unique --x-initial unique -Irtl/include -Idv/tb
+  "${cell_models[@]}" "$netlist" "${macro_models[@]}"
+  dv/tb/fu_tb_if.sv dv/tb/fu_tb_pkg.sv dv/tb/fu_tb_logger.sv dv/tb/tb_top.sv
+  --top-module tb_top "${sizes[@]/#/-G}" --Mdir "$work/verilator" -o Vtb_gate)
+verilator "${arguments[@]}" >"$work/verilator.log" 2>&1 ||
+  fail "Verilator build failed, see $work/verilator.log"
+
+folder=$work/$test_name
+mkdir -p "$folder"
+python3 dv/tests/gen_cases.py "$test_name" "$folder/scenario.txt" || fail "scenario generation"
+seed=$(awk '$1 == "SEED" { print $2; exit }' "$folder/scenario.txt")
+closes=$(awk '$1 == "CLOSES" { print $2; exit }' "$folder/scenario.txt")
+"$work/verilator/Vtb_gate" +scenario="$folder/scenario.txt" +log="$folder/sim.log" \
+  +verilator+rand+reset+2 +verilator+seed+"$seed" >"$folder/sim.out" 2>&1 ||
+  fail "$test_name simulation failed, see $folder/sim.out"
+python3 dv/model/fu_check.py "$folder/sim.log" --expect-events "${closes:?}" >"$folder/check.out" 2>&1 ||
+  fail "$test_name differs from the model, see $folder/check.out"
+echo "gate: $test_name $(tail -n 1 "$folder/check.out")"
+
+# -----------------------------------------------------------------------------
+# Reset from X in Icarus
+# -----------------------------------------------------------------------------
+iverilog -o "$work/reset.vvp" -s fu_gate_reset_tb dv/gate/fu_gate_reset_tb.v \
+  "${cell_models[@]}" "$netlist" "${macro_models[@]}" >"$work/iverilog.log" 2>&1 ||
+  fail "Icarus build failed, see $work/iverilog.log"
+vvp -n "$work/reset.vvp" +config_id="$(printf '%08x' "$config_id")" >"$work/reset.out" 2>&1
+grep -q '^gate reset: PASS$' "$work/reset.out" || fail "reset check failed, see $work/reset.out"
+echo "gate: $(grep -m 1 'cycles checked' "$work/reset.out")"
+
+# Each control output forced to X must fail the check
+for output in 1 2 3 4 5; do
+  vvp -n "$work/reset.vvp" +config_id="$(printf '%08x' "$config_id")" +force_x=$output \
+    >"$work/reset_x$output.out" 2>&1
+  grep -q '^gate reset: FAIL$' "$work/reset_x$output.out" ||
+    fail "reset check passed with control output $output forced to X, see $work/reset_x$output.out"
+done
+echo "gate: reset check fails with each of the 5 control outputs forced to X"
+echo "gate: PASS"

@@ -53,7 +53,8 @@ It needs Verilator 5, Yosys with read_slang and eqy, SymbiYosys, slang, Python 3
 | formal | SymbiYosys proofs at small sizes, listed in doc/formal.rst |
 | mutants | The 30 deliberate one-line RTL bugs of dv/mutants/mutants.tsv, each run against its test |
 | synth | Yosys synthesis for ASAP7 with RAM macros, and slow-corner timing with OpenSTA |
-| pnr | The OpenROAD flow on the reduced build (not run in CI) |
+| pnr | The OpenROAD flow on the reduced build, then its routing, router DRC and two-corner slack checks (not run in CI) |
+| gate | The layout netlist of the reduced build in one top-level test against the model, and its control outputs through reset from X in Icarus (not run in CI) |
 
 ## Features that work
 
@@ -62,7 +63,7 @@ It needs Verilator 5, Yosys with read_slang and eqy, SymbiYosys, slang, Python 3
 * Linking with 20 dR² lanes in two passes, muon arbitration, saturating cluster sums, calibration by gain table, neutral truncation by rank, vertex association by eta band.
 * PUPPI weights from 16 pair units with a reciprocal table, a 24-bit saturating sum, a log2 table and a per-mode logistic table indexed to the nearest step.
 * Sorting and merge-truncate to 32 candidates, end-aligned output at a fixed latency, the SLACK drop rule and OUTPUT_STALL.
-* APB registers with two configuration banks, bank swap at an event boundary, busy tracking, sticky status, interrupt and counters, and a C register header.
+* APB registers with registered read data, two configuration banks, bank swap at an event boundary, busy tracking, sticky status, interrupt and counters, and a C register header.
 
 ## Measured results
 
@@ -73,14 +74,17 @@ Each figure below names the make target that measured it.
 | Events checked bit-exact at one close every 63 cycles | 10,000 of 10,000 | 10,000 | throughput |
 | Latency from last input word to last output word | 296 cycles on every event and mode | one value, at most 300 | throughput |
 | PUPPI weights within 2/256 of the NumPy float model | 100.0% of 5,987 emitted neutrals in 600 pile-up events, no miss | at least 99% of neutrals | accuracy |
-| Synthesized cells, flattened, macros excluded | 114,516 | under 120,000 | synth |
-| Flip-flops, flattened | 12,799 | under 25,000 | synth |
-| Cells with unit boundaries kept | 120,946 (fu_puppi 54,932, fu_link 19,894, fu_sort 18,593) | not judged | synth |
-| Worst setup slack at 425 MHz, slow corner, before layout | +77 ps | 0 or more | synth |
+| Synthesized cells, flattened, macros excluded | 115,013 | under 120,000 | synth |
+| Flip-flops, flattened | 12,838 | under 25,000 | synth |
+| Cells with unit boundaries kept | 121,009 (fu_puppi 55,081, fu_link 19,894, fu_sort 18,307, fu_in 9,016, fu_csr 8,604) | not judged | synth |
+| Worst setup slack at 425 MHz, slow corner, before layout | +387.6 ps | 0 or more | synth |
 | RAM macros | 23 fakeregfile_128x64, 7 fakeregfile_64x64, 3 fakeregfile_32x46 | | synth |
+| Cells of the reduced fu_top in the layout flow's synthesis, macros excluded | 99,746, of which 11,035 flip-flops, and 32 macros | not judged | pnr |
 | Line and branch coverage of the RTL, exclusions with reasons | 100.0% of lines, 100.0% of branches, all 81 cover points hit | 90% | coverage |
 | Formal proofs and covers | 14 of 14 pass: 8 proofs unbounded or by induction, 3 bounded (depths 28, 70 and 120), 3 cover runs | | formal |
 | Mutants | 28 killed, 1 proved equivalent by eqy, 1 waived with its reason | every mutant killed or proved equivalent, at most two waived | mutants |
+
+The full size is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here. The reduced build of ``syn/orfs/config.mk`` (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) still synthesizes to 99,778 cells with 32 macros in the layout flow, because the 16 PUPPI pair units, the 20 link lanes and the sorter do not shrink with the object counts, and PAIR_UNITS below 16 breaks the fixed schedule. ``make pnr`` therefore runs the layout flow's synthesis of the reduced fu_top, which gives the netlist for ``make gate``, and lays out the units one by one at full size from the same ``config.mk`` and SDC, with ``FU_PNR_UNIT`` naming the unit. A unit's ``rst_n`` is its synchronized reset and is timed like any other input. fu_puppi, with 55,081 cells alone, is past the limit and has no layout.
 
 The cell total that is judged comes from the flattened synthesis, which optimizes across unit boundaries as the layout flow does. The run that keeps unit boundaries gives the per-unit split and the timing. Its timing uses an ideal clock and no wire load, and leaves out the unbuffered reset net.
 
@@ -88,9 +92,11 @@ The accuracy figure depends on the logistic table that software programs. The ac
 
 ## Known issues
 
-* No layout has been run. ``make pnr`` and ``syn/orfs/config.mk`` are written for the reduced build (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) but were not run, so routing, DRC, two-corner timing with port delays and the gate-level start from X in Icarus are not shown.
-* The synthesis timing is before layout. With wires, clock tree and reset buffering the +77 ps slack will shrink, and the worst path runs from the APB address through the register read multiplexer to apb_prdata.
-* fu_puppi takes 54,932 cells with unit boundaries kept, above the plan's share of about 45,000. The total meets the target only in the flattened run.
+* No layout has completed. The units of ``PNR_UNITS`` are laid out one by one by ``make pnr``, and their routing, router DRC and two-corner slack are not shown yet. fu_puppi has no layout, and the paths between units are timed only by ``make synth``, before layout.
+* ``make gate`` runs on the layout flow's synthesized netlist of the reduced fu_top, because fu_top has no layout at any size. Its result is not shown yet.
+* The top-level suite runs at full size only. At the reduced size it runs in ``make gate``, on one test.
+* The synthesis timing is before layout. With wires, clock tree and reset buffering the +387.6 ps slack will shrink. The worst path runs from the APB address through the write decode to apb_pslverr, which stays combinational because writes complete with no wait state.
+* fu_puppi takes 55,081 cells with unit boundaries kept, above the plan's share of about 45,000. The total meets the target only in the flattened run.
 * Formal proofs cover fu_out framing, order and drops, fu_csr bank rules, one fu_in frame tracker, the sorter block at small key widths, the cluster track sums of fu_esum_accumulate, the fu_link minimum tree and the muon arbitration at 4 tracks. The order and drop proofs are bounded at 70 and 120 cycles, so they see at most two events. There are no proofs of fu_pv or fu_puppi, nor of the filter in fu_esum that turns link results into updates.
 * A logistic table steeper than about 20 index steps at LOGISTIC_SHIFT 2 misses the accuracy target in the model comparison (98.7% at 16 steps). Software should spread the steep part of the table over at least that many entries.
 * The reduced build keeps the full schedule. Some limits stay fixed there (32 kept neutrals, 30 forward references, EM cluster numbers from 20), and PAIR_UNITS below 16 moves puppi_done earlier.
