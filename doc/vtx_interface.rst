@@ -198,7 +198,7 @@ The configuration fields (QUALITY_MIN, PT_MIN, PT_CAP, WINDOW, VERTEX_MIN_SUM an
 
 A commit requested by a write that completes with the edge ending cycle W is pending from cycle W + 1. It applies with the first edge ending a cycle X > W in which either a close is accepted (X = C + 3) or the block is idle. The block is idle in cycle X when ENABLE is clear in cycles X - 3 to X and no event is in flight. An event is in flight from its accept edge to the edge ending C + L.
 
-While a commit is pending, a write to a staging register returns PSLVERR and changes nothing. A second COMMIT write while one is pending is accepted and has no further effect.
+While a commit is pending, a write to a staging register returns PSLVERR and changes nothing, whatever its strobes. A second COMMIT write while one is pending is accepted and has no further effect.
 
 Which copy an event uses
 ------------------------
@@ -243,7 +243,7 @@ Bits   Field       Meaning
 26     valid1      Vertex 1 exists
 ====== =========== ==================================================
 
-The correlator reads bits 17:16 of its vertex header as the event mode and ignores bits 62:18, so an output link set to a mode feeds correlators of that mode without change.
+The mode values are those of the correlator's event modes: 0 barrel, 1 endcap, 2 forward and 3 reserved. The correlator reads bits 17:16 of its vertex header as the event mode and ignores bits 62:18, so an output link set to a mode feeds correlators of that mode without change.
 
 Registers
 =========
@@ -251,7 +251,7 @@ Registers
 Access
 ------
 
-Registers are 32 bits wide at word-aligned addresses. Every access completes with no wait state once the logic is out of reset. A read returns the register values of the cycle before the one in which ``apb_pready`` is high, which is its setup cycle unless the setup cycle was in reset. A write is checked against the state of its access cycle and takes effect with the edge ending that cycle. ``apb_pstrb`` selects the bytes of a write, and bytes with a clear strobe keep their value. Unmapped addresses and addresses with bits 1:0 set return PSLVERR, and read data is zero then. Reserved bits read as zero, and writes to them are ignored. Writes to read-only registers are ignored and return no error. ``apb_pprot`` is ignored.
+Registers are 32 bits wide at word-aligned addresses. Every access completes with no wait state once the logic is out of reset. A read returns the register values of the cycle before the one in which ``apb_pready`` is high, which is its setup cycle unless the setup cycle was in reset. A write is checked against the state of its access cycle and takes effect with the edge ending that cycle. ``apb_pstrb`` selects the bytes of a write, and bytes with a clear strobe keep their value, so a write to CONTROL sets ENABLE or requests a commit only with byte 0 strobed. Unmapped addresses and addresses with bits 1:0 set return PSLVERR, and read data is zero then. Reserved bits read as zero, and writes to them are ignored. Writes to read-only registers are ignored and return no error. ``apb_pprot`` is ignored.
 
 Register map
 ------------
