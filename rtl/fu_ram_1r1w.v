@@ -6,7 +6,11 @@
 module fu_ram_1r1w #(
     parameter DEPTH         = 32,
     parameter WIDTH         = 32,
-    parameter ADDRESS_WIDTH = 5
+    parameter ADDRESS_WIDTH = 5,
+    // Only the macro build has a hold to leave out, flop read data always holds
+    /* verilator lint_off UNUSEDPARAM */
+    parameter READ_HOLD     = 1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  wire                     clk,
     input  wire                     write_enable,
@@ -97,7 +101,8 @@ module fu_ram_1r1w #(
           .WIDTH        (WIDTH),
           .ADDRESS_WIDTH(ADDRESS_WIDTH),
           .MACRO_DEPTH  (MACRO_DEPTH),
-          .MACRO_WIDTH  (MACRO_WIDTH)
+          .MACRO_WIDTH  (MACRO_WIDTH),
+          .READ_HOLD    (READ_HOLD)
       ) u_asap7 (
           .clk          (clk),
           .write_enable (write_enable),

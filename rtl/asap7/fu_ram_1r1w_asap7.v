@@ -8,7 +8,8 @@ module fu_ram_1r1w_asap7 #(
     parameter WIDTH         = 64,
     parameter ADDRESS_WIDTH = 6,
     parameter MACRO_DEPTH   = 64,
-    parameter MACRO_WIDTH   = 64
+    parameter MACRO_WIDTH   = 64,
+    parameter READ_HOLD     = 1
 ) (
     input  wire                     clk,
     input  wire                     write_enable,
@@ -137,12 +138,12 @@ module fu_ram_1r1w_asap7 #(
   // ---------------------------------------------------------------------------
   // Read data hold
   // ---------------------------------------------------------------------------
-  // The macro output is only defined in the cycle after a read, so the wrapper
-  // keeps its own copy. These flops have no reset because the wrapper has no
-  // reset port and its read data is undefined until the first read.
-  reg                     ram_read_valid_q;
+  // The macro output is only defined in the cycle after a read. With READ_HOLD
+  // the wrapper keeps its own copy. The hold flops have no reset because the
+  // wrapper has no reset port and its read data is undefined until the first
+  // read. A user that takes read data only in the cycle after each read sets
+  // READ_HOLD to zero and saves the flops.
   reg  [  TILE_WIDTH-1:0] ram_read_tile_q;
-  reg  [       WIDTH-1:0] ram_read_hold_q;
   // Padding columns of the last width tile are never read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PADDED_WIDTH-1:0] ram_read_selected;
@@ -151,15 +152,27 @@ module fu_ram_1r1w_asap7 #(
   assign ram_read_selected = ram_tile_read_data[ram_read_tile_q];
 
   always @(posedge clk) begin
-    ram_read_valid_q <= read_enable;
     if (read_enable) begin
       ram_read_tile_q <= ram_read_tile;
     end
-    if (ram_read_valid_q) begin
-      ram_read_hold_q <= ram_read_selected[WIDTH-1:0];
-    end
   end
 
-  assign read_data = ram_read_valid_q ? ram_read_selected[WIDTH-1:0] : ram_read_hold_q;
+  generate
+    if (READ_HOLD != 0) begin : g_hold
+      reg             ram_read_valid_q;
+      reg [WIDTH-1:0] ram_read_hold_q;
+
+      always @(posedge clk) begin
+        ram_read_valid_q <= read_enable;
+        if (ram_read_valid_q) begin
+          ram_read_hold_q <= ram_read_selected[WIDTH-1:0];
+        end
+      end
+
+      assign read_data = ram_read_valid_q ? ram_read_selected[WIDTH-1:0] : ram_read_hold_q;
+    end else begin : g_direct
+      assign read_data = ram_read_selected[WIDTH-1:0];
+    end
+  endgenerate
 
 endmodule
