@@ -177,11 +177,11 @@ The z0 of a valid vertex is the weighted centre of the bins of its window. In re
 * e = msb(S), the index of the highest set bit of S.
 * n = S << (8 - e) when e <= 8, else S >> (e - 8), so 256 <= n <= 511. The table index is i = n - 256.
 * R = RECIPROCAL[i] = floor(2^24 / (2i + 513) + 0.5), the table of section 5.4.
-* F = (M x R) >> (e + 10), which is 4M/S in units of 1/8 z0 LSB, rounded down.
+* F = (M x R) >> (e + 10), close to 4M/S in units of 1/8 z0 LSB.
 * z8 = 32p - 4084 + F, the centre in units of 1/8 z0 LSB.
-* z = (z8 + 4) >> 3 in arithmetic (floor) shift, so halves round up, then clamped to -511 to 511.
+* z = (z8 + 4) >> 3 in arithmetic (floor) shift, then clamped to -511 to 511.
 
-The result is the 10-bit two's complement z0 of the vertex.
+The result is the 10-bit two's complement z0 of the vertex. R is the reciprocal of the centre of the bucket of n, so F can be one below floor(32M / S), and a centre that lies exactly on a half can round down. The result always lies in -510 to 510, so the clamp never acts. The NumPy float model bounds the difference from the real centre.
 
 Reciprocal table
 ----------------
@@ -198,7 +198,7 @@ The configuration fields (QUALITY_MIN, PT_MIN, PT_CAP, WINDOW, VERTEX_MIN_SUM an
 
 A commit requested by a write that completes with the edge ending cycle W is pending from cycle W + 1. It applies with the first edge ending a cycle X > W in which either a close is accepted (X = C + 3) or the block is idle. The block is idle in cycle X when ENABLE is clear in cycles X - 3 to X and no event is in flight. An event is in flight from its accept edge to the edge ending C + L.
 
-While a commit is pending, a write to a staging register returns PSLVERR and changes nothing, whatever its strobes. A second COMMIT write while one is pending is accepted and has no further effect.
+While a commit is pending, a write to a staging register returns PSLVERR and changes nothing, whatever its strobes. A second COMMIT write while one is pending is accepted and has no further effect, and so is a COMMIT write that completes with the edge at which the pending commit applies, which leaves nothing pending.
 
 Which copy an event uses
 ------------------------
@@ -289,7 +289,7 @@ A write to WINDOW whose value in bits 2:0 is 0 or above 4, with byte 0 strobed, 
 Control
 -------
 
-Setting ENABLE, which is a write that changes it from 0 to 1 with the edge ending cycle E, discards every open and pending frame, including a frame whose header is on the ports in cycle E or earlier, and each link then waits for a header on the ports in cycle E + 1 or later. The discard raises no flag. Framing errors found while ENABLE is clear set their sticky bit and flag the first accepted event, as below.
+Setting ENABLE, which is a write that changes it from 0 to 1 with the edge ending cycle E, discards every open and pending frame, including a frame whose header is on the ports in cycle E or earlier, and each link then waits for a header on the ports in cycle E + 1 or later. The discard raises no flag. A word on the ports in cycle E raises no CAPACITY, RANGE or FRAMING flag, and pending frames that would be discarded as older with the edge ending E + 1 are discarded by the enable rule instead, without a flag. Framing errors found while ENABLE is clear set their sticky bit and flag the first accepted event, as below.
 
 Errors and counters
 ===================
@@ -353,6 +353,6 @@ When two requests meet on one resource or in one cycle, the outcome is as follow
 Reset
 =====
 
-``rst_n`` asserts asynchronously and is released through a two-stage synchronizer. When ``rst_n`` is first sampled high at edge R, the logic works from edge R + 2. Input words sampled at edges up to R + 1 are ignored, and no APB access completes before edge R + 2. A reset empties the pipeline, loses every event in flight and returns every register to its reset value. The histogram RAMs are not cleared, and nothing of their contents can reach the output after reset.
+``rst_n`` asserts asynchronously and is released through a two-stage synchronizer. When ``rst_n`` is first sampled high at edge R, the logic works from edge R + 2. Input words sampled at edges up to R + 1 are ignored, and no APB access completes before the edge ending cycle R + 3. A reset empties the pipeline, loses every event in flight and returns every register to its reset value. The histogram RAMs are not cleared, and nothing of their contents can reach the output after reset.
 
-While the logic is in reset ``vertex_tvalid`` is low, ``apb_pready`` is low and input words are ignored. An APB access that is under way when the reset is released completes normally afterwards, with ``apb_pready`` high no earlier than the cycle after edge R + 2. After release each link discards words until its next header word, and ENABLE is clear.
+While the logic is in reset ``vertex_tvalid`` is low, ``apb_pready`` is low and input words are ignored. An APB access that is under way when the reset is released completes normally afterwards. Its read data are those of cycle R + 2, the first cycle out of reset, and ``apb_pready`` is high in cycle R + 3, so the access completes with the edge ending R + 3. After release each link discards words until its next header word, and ENABLE is clear.

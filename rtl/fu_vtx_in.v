@@ -306,7 +306,9 @@ module fu_vtx_in #(
   // Framing pulse
   // ---------------------------------------------------------------------------
   // The discard vector is registered and reduced in the pulse cycle, which
-  // keeps the wide OR off the path through the newest-ID tree.
+  // keeps the wide OR off the path through the newest-ID tree. The enable
+  // flush discards every frame without a flag, so an older-ID discard at the
+  // same edge raises none either.
   reg [TRACK_LINKS-1:0] drop_p2;
   reg replace_p2;
 
@@ -315,7 +317,7 @@ module fu_vtx_in #(
       drop_p2    <= {TRACK_LINKS{1'b0}};
       replace_p2 <= 1'b0;
     end else begin
-      drop_p2    <= frame_drop_p1;
+      drop_p2    <= frame_drop_p1 & {TRACK_LINKS{~csr_enable_set}};
       replace_p2 <= |frame_framing_error_p1;
     end
   end
