@@ -118,3 +118,38 @@ A second reading of the plan against the requirements found the cases below. Eac
      - major
      - The neutral block keys have two banks selected per event, and a bound assertion checks that no bank is written before its merge has ended.
      - back_to_back_full with fu_sort_checker
+
+Vertex finder
+=============
+
+The vertex finder's plan was reviewed before its design work by a reviewer who had no part in it, with the requirements, the plan and the correlator's datasheet. Each finding below names the failing case, its severity, the fix now in the design, and the test or run that covers it. Test names are those of ``dv/vtx/tests.list`` and run under ``make vtx-test``.
+
+.. list-table:: Findings of the vertex finder plan review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - V1
+     - At W = 1 a peak test without neighbours makes every non-empty bin a peak. A hard scatter split over bins 152 (120) and 153 (200) gives both vertices, and the pile-up vertex at bin 60 (80) is lost.
+     - major
+     - The peak test compares the neighbours at d = 1 to W, so two peaks are at least W + 1 apart.
+     - vtx_review_window1_split, vtx_window1, vtx_window2, vtx_window3, vtx_window4
+   * - V2
+     - The accept decision comes at C + 3, so the histogram stage runs at least three cycles behind the ports. The last track's write then lands after the merge has read word 0, or both need the one read port, and a write in flight at the flip goes to the wrong bank.
+     - critical
+     - Every read-modify-write stage carries its bank, the merge starts at C + 6 after the last write has landed, and a header's clear cancels only the in-flight writes of its own bank.
+     - vtx_review_last_word_edges with the bound checker of fu_vtx_hist
+   * - V3
+     - A COMMIT applied at close k changes PT_CAP while tracks of event k + 1 have already passed the ports with the old cap, and a rule of "captured at the close" mixes two copies in one event.
+     - major
+     - An event uses the copy made active at the previous accepted close. Selection and weight are formed at the histogram stage after the flip, and the back-end fields are captured at the accept edge before a commit at that edge.
+     - vtx_review_commit_fields
+   * - V4
+     - One OUTPUT_MODE in the output header cannot feed barrel and endcap correlators from one vertex finder, so endcap regions would run in barrel mode.
+     - major
+     - Three output links carry the same frames, each with its own OUTPUT_MODE.
+     - vtx_review_two_modes

@@ -32,7 +32,7 @@ Step                 Cycle        Signal
 Pending set complete C + 2        Close taken from the frame trackers
 Accept decision      C + 3        ``in_accept``, fill bank flips with the edge ending it
 Close strobe         C + 4        ``in_close`` with the event descriptor
-Last write lands     C + 5        Edge ending C + 5 at the latest
+Last write lands     C + 4        Edge ending C + 4
 Merge reads          C + 6 to 57  ``merge_read_enable``, word 0 to 51
 Global bin groups    C + 11 to 62 ``merge_group_valid``, group g in C + 11 + g
 Top two final        C + 70       ``peak_done``
@@ -66,3 +66,177 @@ out_event_*                         High in C + 84 with the emitted event's ID, 
 csr_enable, csr_enable_set          ENABLE, and a strobe in cycle E + 1 when a write set ENABLE with the edge ending E
 csr_* configuration                 The active copy
 =================================== ==========================================================================
+
+fu_vtx_in
+=========
+
+A word on the ports in cycle t passes three register stages. The stages of fu_vtx_in are listed below.
+
+===== ========= =====================================================================================
+Stage Cycle     Work
+===== ========= =====================================================================================
+P1    t + 1     Input registers, frame trackers, newest pending ID, older-ID discard and close take
+P2    t + 2     Error pulses, accept or spacing discard decided for a take in the cycle before
+P3    t + 3     ``in_hist_*`` with the word and lane of the bin
+===== ========= =====================================================================================
+
+The range test (reserved bits 62:50, and eta, phi or z0 equal to 10'h200) and the bin b = (z0 + 512) >> 2 are formed from the port word ahead of the input register, so each link stores one range flag and eight bin bits in place of 43 field bits. The bin is the sign-inverted top eight bits of z0 and needs no adder. Header words share the pT bits of the register for their event ID. Only the valid bits of the input register are reset, so words sampled while ``rst_n`` is low are never framed.
+
+Each link has a frame tracker (``fu_vtx_in_frame``) with an open and a pending bit, the event ID, a kept-word count of six bits and the CAPACITY and RANGE flags of its frame. A close, an older-ID discard or a flush takes the pending frame with the same edge that frames the P1 word of the link. The P1 word therefore sees the link without a frame, so a header framed in C + 2 opens a new frame and is no replacement. ``csr_enable_set`` flushes every tracker and the P1 word of its cycle raises nothing.
+
+The newest pending ID (``fu_vtx_in_newest``) follows the fixed pair tree of the datasheet, and each pending link is then compared with its result. A stored ID changes only when a header is framed, so the IDs of cycle X are known in cycle X - 1. The comparisons of the first level (links 2i and 2i + 1) and of the second level (the four link pairs under each node) are registered from these next IDs. The pending bits of cycle X then only steer the selections of those levels, and only the upper levels and the final comparison with N compare in the cycle. This keeps the recurrence from the pending bits through the discard back to the pending bits within one cycle at 425 MHz. For 18 links the tree holds 25 registered comparisons, against the 153 of a pairwise test. No extra test for a pending set of one ID is needed, because no pending frame is then older than N.
+
+The close is taken in C + 2 when every link is pending, every ID equals that of link 0 and ENABLE was set two cycles earlier. The spacing counter counts cycles since the last accept and saturates at 63, starting there after reset. The take is accepted when the counter has reached 62 and no accept is in the cycle, so ``in_accept`` leaves a flop in C + 3. The fill bank flips with the edge ending C + 3, and the descriptor is loaded with the same edge, so it holds the bank that was filled, the event ID and CAPACITY and RANGE captured at the take, and WINDOW, VERTEX_MIN_SUM and OUTPUT_MODE from ``csr_*`` of C + 3. FRAMING and DISCARD are collected from the previous accept edge. The older-ID discards of a cycle are registered as a vector and reduced in the pulse cycle, which keeps the wide OR off the path through the newest-ID tree. ``in_error_framing`` therefore leaves a small OR of flops, and it reports the discards of the edge before it. The pulse in C + 4 reports discards with the accept edge, which still belong to the closing event, so the FRAMING bit of the descriptor takes that pulse in the close cycle itself and keeps it from then on.
+
+The histogram word is (b x 205) >> 10 and the lane b - 5 x word, both formed between P2 and P3 by constant multiplies. Selection and weight are left to fu_vtx_hist, which applies the active configuration of the histogram stage, so P2 and P3 carry pT, quality, the bin and then the word and lane of each link.
+
+fu_vtx_csr
+==========
+
+Every APB transfer completes without a wait state once its setup cycle is out of reset. The read data, the address check and a ``captured`` bit are registered at the end of the setup cycle, so the read multiplexer ends on a flop and ``apb_prdata`` and the address part of ``apb_pslverr`` leave flops. A transfer whose setup cycle fell in reset is captured in its first access cycle out of reset and completes one cycle later. ``apb_prdata`` is zero in every cycle that does not complete a read without error.
+
+A write is checked in its access cycle. It returns PSLVERR for an unmapped address, for a staging register while a commit is pending, and for WINDOW with byte 0 strobed and a value of 0 or above 4. An accepted write takes effect with the edge ending its access cycle.
+
+The staging and active copies are each one configuration vector of 58 + 2 x OUTPUT_LINKS bits, and the active vector drives ``csr_*``. COMMIT_PENDING is set by the edge that completes the COMMIT write and clears with the edge that applies it. A commit applies in a cycle with ``in_accept`` high, or in an idle cycle. A cycle is idle when ENABLE and its three earlier values, held in a three-bit history, are clear and the in-flight count is zero. The in-flight count rises with ``in_accept`` and falls with ``out_event_done``, so an event counts from its accept edge to the edge ending C + L. At most two events are in flight at the 63-cycle spacing.
+
+The STICKY bits are set by ``in_error_capacity``, ``in_error_range``, ``in_error_framing`` and ``in_discard`` in their pulse cycles, and by ``out_event_flags`` with ``out_event_done`` for HIST_SATURATE and NO_VERTEX. A set with the same edge as a W1C clear wins. EVENT_COUNT and the LAST registers change with ``out_event_done``, and DISCARD_COUNT with ``in_discard``.
+
+fu_vtx_peak
+===========
+
+fu_vtx_peak handles the five window positions of one group per cycle. Every register stage shifts in every cycle, and a phase counter started by ``merge_group_first`` tells which group each stage holds. The input bins are forced to zero while ``merge_group_valid`` is low, so the two cycles after group 51 feed the zero groups 52 and 53 that the right-hand tests of the last positions need. WINDOW, the minimum sum max(VERTEX_MIN_SUM, 1), the event ID, the flags and the output modes are latched with group 0. The steps for the positions 5j to 5j + 4 of group j are listed below.
+
+===================== ========== =================================================================================
+Step                  Cycle      Work
+===================== ========== =================================================================================
+Bins in               C + 11 + j Group j is registered
+Window sums           C + 12 + j S(5j) to S(5j + 4) from group j and the first three bins of group j + 1
+Left test             C + 13 + j S(p) > S(p - d) for d = 1 to W, and S(p) at or above the minimum sum
+Right test and update C + 14 + j S(p) >= S(p + d) against the sums of group j + 1, then the running top two
+Last update           C + 65     Group 51
+Results               C + 70     ``peak_done``, loaded with the edge ending C + 69
+===================== ========== =================================================================================
+
+The sums of group 0 are preceded by the forced-zero sums of a group -1, so S(q) is zero for q below zero. A sum at a position above 256 - W is forced to zero rather than summed over the zero bins 256 to 259, which would give a nonzero S(255) at W = 2 or more.
+
+The update ranks seven entries in one cycle, the five positions of the group and the running top two. Entry a beats entry b on a higher sum, or on an equal sum at a lower position. The running entries lie below every position of the group, so one comparator per pair of entries decides both directions. The new vertex 0 is the valid entry that no valid entry beats, and the new vertex 1 the one that exactly one valid entry beats. A one-hot AND-OR then selects their sums, positions and bins. The comparators of the peak test and of the ranking all start from registers, and only the selection follows them. An empty running entry holds sum zero, which no peak can have. Each entry carries the four bins from its position upward, taken from the two delayed bin groups, and the bins beyond W are masked when the results are loaded.
+
+The results are loaded four cycles after the last update and hold until the next ``peak_done``. An invalid vertex has position, sum and bins zero, and NO_VERTEX is set in ``peak_flags`` when vertex 0 is missing. ``merge_group_last`` is not used, and the bound checker holds the group framing. The registers of the unit are listed below.
+
+==================================================== ====
+Registers                                            Bits
+==================================================== ====
+Phase counter and active bit                         7
+Event descriptor                                     50
+Bins of the three previous groups                    255
+Window sums of two groups                            190
+Left test results                                    5
+Running top two with sums, positions and bins        190
+Results                                              224
+Total                                                921
+==================================================== ====
+
+Bin h(p) of each window, held in the running entries and the results, has weight zero in the centroid and is unused when the design is flattened.
+
+fu_vtx_centroid
+===============
+
+One datapath serves both vertices. Vertex 0 enters it in C + 72 and vertex 1 in C + 73, so vertex 1 leaves the last stage in C + 77, when every result is loaded at once and z0 of vertex 0 waits one cycle in its own register. The peak results hold until the next ``peak_done``, so each stage reads the field that it needs from them rather than carrying it. The stages are listed below with the cycles of vertex 0.
+
+===== ======= ==================================================================================
+Stage Cycle   Work
+===== ======= ==================================================================================
+S0    C + 72  e = msb(S) by a priority encoder, S with eight zeros below it shifted right by e
+S1    C + 73  R from the 256-entry table at index n - 256, and M = h(p + 1) + 2h(p + 2) + 3h(p + 3)
+S2    C + 74  Two 10 x 15 partial products of M x R
+S3    C + 75  Sum of the partial products shifted right by e + 13
+S4    C + 76  z = 4p - 510 + (F >> 3), modulo 1,024
+Done  C + 78  ``centroid_done``, loaded with the edge ending C + 77
+===== ======= ==================================================================================
+
+Shifting S with eight zeros below it right by e leaves its leading one at bit 8, which is n, and the eight bits below it are the table index. The rounding of the datasheet's rule keeps only F >> 3, because z8 + 4 = 8(4p - 510) + F. S3 therefore keeps the four product bits from e + 13 upward, and S4 needs only a 10-bit adder. F >> 3 is at most 4(W - 1), because M <= (W - 1)S and R is within 0.2% of 2^(e + 15) / S. With p <= 256 - W the result lies in -510 to 510, so the clamp of the rule never applies and is not built. The reciprocal table is the generated module ``fu_vtx_reciprocal``, eight case pieces of 32 entries, written by ``rtl/gen/fu_vtx_reciprocal.py``.
+
+The registers of the unit are listed below.
+
+==================================================== ====
+Registers                                            Bits
+==================================================== ====
+Phase counter and active bit                         4
+S1 index and exponent                                13
+S2 reciprocal, moment and exponent                   40
+S3 partial products and exponent                     55
+S4 quotient bits                                     4
+z0 of vertex 0                                       10
+Results                                              89
+Total                                                215
+==================================================== ====
+
+fu_vtx_out
+==========
+
+A counter started by ``centroid_done`` loads the header word into the output registers of every link with the edge ending C + 82 and the vertex word with the edge ending C + 83. The edge ending C + 84 clears them, so ``vertex_tdata`` is zero whenever ``vertex_tvalid`` is low. The links differ only in the mode field of the header. ``out_event_done`` is a register set with the vertex word. The other ``out_event_*`` fields are wired from the centroid results, which hold until the next ``centroid_done`` at C + 141 or later. The unit holds 203 register bits, the 198 of the output ports, the counter and ``out_event_done``, and synthesis merges the bits that are equal on every link.
+
+fu_vtx_hist
+===========
+
+Each link has its own instance. Its two banks are ``fu_ram_1r1w`` instances of 52 words of 60 bits, which map to one fakeregfile_64x64 each when ``FU_ASAP7_MACROS`` is defined. Lane l of word w holds bin 5w + l in bits 12l + 11 to 12l, so lanes 1 to 4 of word 51 are never written. A track in H0, the cycle in which ``in_hist_*`` are valid, takes the bank ``in_fill_bank`` of that cycle and carries it to the end. The read-modify-write runs in the two stages listed below.
+
+===== ====== =======================================================================================
+Stage Cycle  Work
+===== ====== =======================================================================================
+H0    t + 3  Selection, weight, forwarding compare, read of the word from the fill bank
+H1    t + 4  Base word, lane add with saturation, write of the whole word with the edge ending H1
+===== ====== =======================================================================================
+
+A track is selected when quality >= QUALITY_MIN and pT >= PT_MIN. Its weight min(pT, PT_CAP) >> 1 is clamped to 4,096 before it is registered, because any weight of 4,096 or more saturates every bin in the same way. The add is 13 bits wide, and a carry into bit 12 writes 4,095 and sets the bank's saturation flag.
+
+The RAM is not read at the address that it writes in the same cycle, because the read-during-write result of the macro is undefined. When the track in H0 hits the bank and word of the track in H1, its RAM read is dropped, and in H1 it takes its base word from a forwarding register that holds the word written in the cycle before. Tracks two or more cycles apart read the RAM after the earlier write has landed, so one register is enough. Otherwise the base word is the RAM data when the word's touched bit is set and zero when it is clear. The last track of an event is in H0 at C + 3 at the latest, so its write lands with the edge ending C + 4, two cycles before the first merge read.
+
+Every bank has 52 touched bits in flops, reset to zero, and one saturation flag. A write sets the touched bit of its word. A header in H0 clears the touched bits and the flag of the bank ``in_fill_bank`` with the edge ending H0. A track of the same bank in H1 in that cycle belongs to the frame that the header ends, and its write, touched bit and flag are dropped. A track of the other bank lands, because the accept edge flipped the bank between the two frames. No track of the old frame can follow its header, and no track is in H1 in the cycle after a header, so the forwarding register needs no clear.
+
+The merge reads through the read port of the bank that it names. By the schedule it never reads the fill bank, so the read address of a bank is the track's word while the bank is filled and the merge word otherwise. The touched bit of the merge word and the bank are registered with the read, and ``hist_read_data`` is the RAM data of that bank in the next cycle, or zero for a word that is not touched. Every use of RAM data is in the cycle after its read, so the unit does not rely on the read data holding. The registers of one instance are listed below.
+
+==================================================== ====
+Registers                                            Bits
+==================================================== ====
+Touched bits of two banks                            104
+Saturation flags                                     2
+H1 track (valid, forward, bank, word, lane, weight)  25
+Forwarding word                                      60
+Merge read bank and touched bit                      2
+Total                                                193
+==================================================== ====
+
+The banks are built with READ_HOLD set to zero, so the RAM wrapper adds no read-data hold register to the macros.
+
+fu_vtx_merge
+============
+
+``in_close`` starts a phase counter that counts the cycles since the strobe, and the read port and the group strobes are registered from its next value. The read bank is latched from ``in_close_bank`` with the strobe. Word w is read on every link in C + 6 + w, its data arrive in C + 7 + w, and group w leaves in C + 11 + w. The steps for word w are listed below.
+
+============== ========== ==============================================================
+Step           Cycle      Work
+============== ========== ==============================================================
+Read           C + 6 + w  ``merge_read_enable`` with word w of the event's bank
+Levels 1 and 2 C + 7 + w  Partial words in, 18 lane values reduced to 5 per lane
+Levels 3 to 5  C + 8 + w  5 values reduced to the 17-bit global bin
+Delay          C + 9 + w  Two registers pad the tree to four cycles
+Group out      C + 11 + w ``merge_group_valid`` with bins 5w to 5w + 4
+============== ========== ==============================================================
+
+Each lane has its own adder tree (``fu_vtx_merge_tree``), generic in the number of links. A node of level l is 12 + l bits wide, which holds the sum of its inputs, so the root is 17 bits for up to 32 links. The tree is registered after its second level and at its root, and delay registers on the root make up the rest of the four cycles. The first stage, which also carries the RAM output and the wires from the 18 links, has two adder levels, and the second has three levels of 15 to 17 bits that start from flops. Lanes 1 to 4 of group 51 are zero because no link writes bins 256 to 259 and a word that is not touched reads as zero. The merge does not mask them, and the bound checker asserts it.
+
+The event ID, the four front flags, WINDOW, VERTEX_MIN_SUM and OUTPUT_MODE are loaded from ``in_close_*`` with the edge ending C + 10, so they are valid with group 0 and hold until the next group 0. fu_vtx_in holds its descriptor until the next ``in_close``, which is at least 63 cycles on, so the merge does not keep a copy of its own. HIST_SATURATE is the OR over links of ``hist_saturate`` of the event's bank, taken with the same edge. The bank's last write landed with the edge ending C + 4, and no header clears the bank before the next event but one. NO_VERTEX is zero here and is set by fu_vtx_peak. The registers of the unit are listed below.
+
+==================================================== ====
+Registers                                            Bits
+==================================================== ====
+Phase counter and busy bit                           7
+Read port                                            8
+Group strobes                                        3
+Level 2 sums, 5 lanes of 4 x 14 + 13 bits            345
+Root sums, 5 lanes of 17 bits                        85
+Delay registers, 2 x 5 lanes of 17 bits              170
+Event descriptor                                     50
+Total                                                668
+==================================================== ====
