@@ -58,7 +58,7 @@ in_error_capacity, in_error_range   High in cycle t + 2 for a word on the ports 
 in_error_framing                    High in t + 2 for a replacing or lost-tlast header, and one cycle after an older-ID discard
 in_discard                          High in C + 4 of a close discarded for spacing
 merge_read_*, hist_read_data        Read in cycle m, data in m + 1, zero for a word not touched since its bank's last clear
-hist_saturate                       One flag per bank, set by a saturating update, cleared by a header in that bank
+hist_saturate                       One flag per bank, set with the edge ending H1 of a saturating update, cleared with the edge ending H0 of a header in that bank. A bank is filled only after a header of its own
 merge_group_*                       Group g of 5 global bins in cycle C + 11 + g, with the event descriptor and HIST_SATURATE
 peak_*                              Strobe ``peak_done`` in C + 70, results held until the next strobe
 centroid_*                          Strobe ``centroid_done`` in C + 78, results held until the next strobe

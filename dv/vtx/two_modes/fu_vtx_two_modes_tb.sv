@@ -1,0 +1,370 @@
+// =============================================================================
+// fu_vtx_two_modes_tb.sv
+// Vertex finder feeding a barrel and an endcap correlator
+// =============================================================================
+// Output link 0 of fu_vtx_top drives the vertex link of correlator A and
+// output link 1 that of correlator B, wire for wire. Each design writes its
+// own log in the format of its model's checker.
+module fu_vtx_two_modes_tb;
+
+  localparam int TRACK_LINKS = fu_vtx_tb_pkg::TRACK_LINKS;
+  localparam int OUTPUT_LINKS = fu_vtx_tb_pkg::OUTPUT_LINKS;
+  localparam int CORRELATORS = 2;
+  localparam int OBJECT_LINKS = 4;
+  localparam int VERTEX_LINK = fu_tb_pkg::LINK_VERTEX;
+  localparam int WATCHDOG_MARGIN = 2000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  fu_vtx_tb_if #(
+      .TRACK_LINKS (TRACK_LINKS),
+      .OUTPUT_LINKS(OUTPUT_LINKS)
+  ) vertex_bus (
+      .clk(clk)
+  );
+  fu_tb_if correlator_bus[CORRELATORS] (.clk(clk));
+  virtual fu_tb_if correlator_vif[CORRELATORS];
+
+  // ---------------------------------------------------------------------------
+  // Clock and cycle count
+  // ---------------------------------------------------------------------------
+  // The first rising edge ends cycle 0, at time 2, as in both testbenches
+  // whose loggers and checkers are used here.
+  initial begin
+    vertex_bus.cycle        = 0;
+    correlator_bus[0].cycle = 0;
+    correlator_bus[1].cycle = 0;
+    #2;
+    clk = 1'b1;
+    #1;
+    clk = 1'b0;
+    forever begin
+      #1;
+      vertex_bus.cycle        = vertex_bus.cycle + 1;
+      correlator_bus[0].cycle = correlator_bus[0].cycle + 1;
+      correlator_bus[1].cycle = correlator_bus[1].cycle + 1;
+      clk                     = 1'b1;
+      #1;
+      clk = 1'b0;
+    end
+  end
+
+  assign vertex_bus.rst_n        = rst_n;
+  assign correlator_bus[0].rst_n = rst_n;
+  assign correlator_bus[1].rst_n = rst_n;
+
+  // ---------------------------------------------------------------------------
+  // Vertex finder
+  // ---------------------------------------------------------------------------
+  logic [TRACK_LINKS*64-1:0]  track_tdata;
+  logic [ TRACK_LINKS-1:0]    track_tvalid;
+  logic [ TRACK_LINKS-1:0]    track_tlast;
+  logic [OUTPUT_LINKS*64-1:0] vertex_tdata;
+  logic [OUTPUT_LINKS-1:0]    vertex_tvalid;
+  logic [OUTPUT_LINKS-1:0]    vertex_tlast;
+
+  always_comb begin
+    for (int link = 0; link < TRACK_LINKS; link++) begin
+      track_tdata[64*link+:64] = vertex_bus.track_tdata[link];
+      track_tvalid[link]       = vertex_bus.track_tvalid[link];
+      track_tlast[link]        = vertex_bus.track_tlast[link];
+    end
+    for (int link = 0; link < OUTPUT_LINKS; link++) begin
+      vertex_bus.vertex_tdata[link]  = vertex_tdata[64*link+:64];
+      vertex_bus.vertex_tvalid[link] = vertex_tvalid[link];
+      vertex_bus.vertex_tlast[link]  = vertex_tlast[link];
+    end
+  end
+
+  fu_vtx_top #(
+      .TRACK_LINKS (TRACK_LINKS),
+      .LINK_TRACKS (fu_vtx_tb_pkg::LINK_TRACKS),
+      .OUTPUT_LINKS(OUTPUT_LINKS)
+  ) u_vertex_finder (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .track_tdata  (track_tdata),
+      .track_tvalid (track_tvalid),
+      .track_tlast  (track_tlast),
+      .vertex_tdata (vertex_tdata),
+      .vertex_tvalid(vertex_tvalid),
+      .vertex_tlast (vertex_tlast),
+      .apb_paddr    (vertex_bus.apb_paddr),
+      .apb_psel     (vertex_bus.apb_psel),
+      .apb_penable  (vertex_bus.apb_penable),
+      .apb_pwrite   (vertex_bus.apb_pwrite),
+      .apb_pwdata   (vertex_bus.apb_pwdata),
+      .apb_pstrb    (vertex_bus.apb_pstrb),
+      .apb_pprot    (vertex_bus.apb_pprot),
+      .apb_prdata   (vertex_bus.apb_prdata),
+      .apb_pready   (vertex_bus.apb_pready),
+      .apb_pslverr  (vertex_bus.apb_pslverr),
+      .irq          (vertex_bus.irq)
+  );
+
+  fu_vtx_tb_logger #(
+      .TRACK_LINKS (TRACK_LINKS),
+      .OUTPUT_LINKS(OUTPUT_LINKS)
+  ) vertex_logger (
+      .bus(vertex_bus)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Correlators
+  // ---------------------------------------------------------------------------
+  // The vertex link of correlator c is output link c of the vertex finder.
+  // The bus copy only feeds the correlator's logger.
+  for (genvar index = 0; index < CORRELATORS; index++) begin : g_correlator
+    always_comb begin
+      correlator_bus[index].link_tdata[VERTEX_LINK]  = vertex_tdata[64*index+:64];
+      correlator_bus[index].link_tvalid[VERTEX_LINK] = vertex_tvalid[index];
+      correlator_bus[index].link_tlast[VERTEX_LINK]  = vertex_tlast[index];
+    end
+
+    assign correlator_bus[index].out_tready = 1'b1;
+
+    fu_top u_correlator (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .track_tdata    (correlator_bus[index].link_tdata[fu_tb_pkg::LINK_TRACK]),
+        .track_tvalid   (correlator_bus[index].link_tvalid[fu_tb_pkg::LINK_TRACK]),
+        .track_tlast    (correlator_bus[index].link_tlast[fu_tb_pkg::LINK_TRACK]),
+        .hadronic_tdata (correlator_bus[index].link_tdata[fu_tb_pkg::LINK_HADRONIC]),
+        .hadronic_tvalid(correlator_bus[index].link_tvalid[fu_tb_pkg::LINK_HADRONIC]),
+        .hadronic_tlast (correlator_bus[index].link_tlast[fu_tb_pkg::LINK_HADRONIC]),
+        .em_tdata       (correlator_bus[index].link_tdata[fu_tb_pkg::LINK_EM]),
+        .em_tvalid      (correlator_bus[index].link_tvalid[fu_tb_pkg::LINK_EM]),
+        .em_tlast       (correlator_bus[index].link_tlast[fu_tb_pkg::LINK_EM]),
+        .muon_tdata     (correlator_bus[index].link_tdata[fu_tb_pkg::LINK_MUON]),
+        .muon_tvalid    (correlator_bus[index].link_tvalid[fu_tb_pkg::LINK_MUON]),
+        .muon_tlast     (correlator_bus[index].link_tlast[fu_tb_pkg::LINK_MUON]),
+        .vertex_tdata   (vertex_tdata[64*index+:64]),
+        .vertex_tvalid  (vertex_tvalid[index]),
+        .vertex_tlast   (vertex_tlast[index]),
+        .out_tdata      (correlator_bus[index].out_tdata),
+        .out_tvalid     (correlator_bus[index].out_tvalid),
+        .out_tready     (correlator_bus[index].out_tready),
+        .out_tlast      (correlator_bus[index].out_tlast),
+        .apb_paddr      (correlator_bus[index].apb_paddr),
+        .apb_psel       (correlator_bus[index].apb_psel),
+        .apb_penable    (correlator_bus[index].apb_penable),
+        .apb_pwrite     (correlator_bus[index].apb_pwrite),
+        .apb_pwdata     (correlator_bus[index].apb_pwdata),
+        .apb_pstrb      (correlator_bus[index].apb_pstrb),
+        .apb_pprot      (correlator_bus[index].apb_pprot),
+        .apb_prdata     (correlator_bus[index].apb_prdata),
+        .apb_pready     (correlator_bus[index].apb_pready),
+        .apb_pslverr    (correlator_bus[index].apb_pslverr),
+        .irq            (correlator_bus[index].irq)
+    );
+
+    fu_tb_logger u_logger (.bus(correlator_bus[index]));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenario
+  // ---------------------------------------------------------------------------
+  // V cycle link data last: vertex finder track link word
+  // X cycle a|b link data last: correlator object link word (0 track to 3 muon)
+  // A cycle v|a|b W address data strobes, or A cycle v|a|b R address
+  // TEST name, SEED n, RESET_CYCLES n, END cycle
+  string                                  test_name = "unnamed";
+  int unsigned                            seed = 1;
+  int unsigned                            reset_cycles = 8;
+  int unsigned                            end_cycle = 0;
+  int unsigned                            planned_words = 0;
+  mailbox #(fu_vtx_tb_pkg::link_beat_t)   vertex_beats          [TRACK_LINKS];
+  mailbox #(fu_vtx_tb_pkg::apb_action_t)  vertex_apb;
+  fu_tb_pkg::link_beat_t                  object_beats          [CORRELATORS][OBJECT_LINKS][$];
+  fu_tb_pkg::apb_action_t                 correlator_apb        [CORRELATORS][$];
+
+  function automatic int correlator_index(string name, string line);
+    if (name == "a") return 0;
+    if (name == "b") return 1;
+    $fatal(1, "scenario: bad correlator name in %s", line);
+    return 0;
+  endfunction
+
+  task automatic load(string path);
+    int          file;
+    string       line;
+    string       kind;
+    string       target;
+    string       access;
+    int unsigned cycle;
+    int unsigned link;
+    logic        last;
+    logic [63:0] data;
+    logic [31:0] word;
+    logic [15:0] address;
+    logic [3:0]  strobes;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open scenario %s", path);
+    while ($fgets(line, file) > 0) begin
+      if ($sscanf(line, "%s", kind) != 1 || kind.substr(0, 0) == "#") continue;
+      case (kind)
+        "TEST": void'($sscanf(line, "TEST %s", test_name));
+        "SEED": void'($sscanf(line, "SEED %d", seed));
+        "RESET_CYCLES": void'($sscanf(line, "RESET_CYCLES %d", reset_cycles));
+        "END": void'($sscanf(line, "END %d", end_cycle));
+        "V": begin
+          if ($sscanf(line, "V %d %d %h %d", cycle, link, data, last) != 4 || link >= TRACK_LINKS) begin
+            $fatal(1, "scenario: bad line %s", line);
+          end
+          void'(vertex_beats[link].try_put('{cycle: cycle, data: data, last: last}));
+          planned_words++;
+        end
+        "X": begin
+          if ($sscanf(line, "X %d %s %d %h %d", cycle, target, link, data, last) != 5 || link >= OBJECT_LINKS) begin
+            $fatal(1, "scenario: bad line %s", line);
+          end
+          object_beats[correlator_index(target, line)][link].push_back('{cycle: cycle, data: data, last: last});
+          planned_words++;
+        end
+        "A": begin
+          if ($sscanf(line, "A %d %s %s", cycle, target, access) != 3) $fatal(1, "scenario: bad line %s", line);
+          if (access == "W") begin
+            if ($sscanf(line, "A %d %s %s %h %h %h", cycle, target, access, address, word, strobes) != 6) begin
+              $fatal(1, "scenario: bad line %s", line);
+            end
+          end else if (access == "R") begin
+            if ($sscanf(line, "A %d %s %s %h", cycle, target, access, address) != 4) begin
+              $fatal(1, "scenario: bad line %s", line);
+            end
+          end else begin
+            $fatal(1, "scenario: bad access in %s", line);
+          end
+          if (target == "v") begin
+            void'(vertex_apb.try_put('{cycle: cycle, write: access == "W", address: address,
+                                      data: access == "W" ? word : 32'h0, strobe: access == "W" ? strobes : 4'h0}));
+          end else begin
+            correlator_apb[correlator_index(target, line)].push_back('{
+                cycle: cycle, write: access == "W", address: address, data: access == "W" ? word : 32'h0,
+                strobe: access == "W" ? strobes : 4'h0, check: 1'b0, expected: 32'h0});
+          end
+        end
+        default: $fatal(1, "scenario: line not understood: %s", line);
+      endcase
+    end
+    $fclose(file);
+    if (end_cycle == 0) $fatal(1, "scenario %s has no END line", path);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin : sequence_run
+    fu_vtx_tb_pkg::fu_vtx_tb_link_driver vertex_drivers     [TRACK_LINKS];
+    fu_vtx_tb_pkg::fu_vtx_tb_apb_host    vertex_host;
+    fu_tb_pkg::fu_tb_link_driver         object_drivers     [CORRELATORS][OBJECT_LINKS];
+    fu_tb_pkg::fu_tb_apb_host            correlator_hosts   [CORRELATORS];
+    string                               scenario_path;
+    string                               log_prefix;
+    int unsigned                         sent;
+
+    rst_n = 1'b1;
+    for (int link = 0; link < TRACK_LINKS; link++) begin
+      vertex_bus.track_tvalid[link] = 1'b0;
+      vertex_bus.track_tlast[link]  = 1'b0;
+      vertex_bus.track_tdata[link]  = 64'h0;
+      vertex_beats[link]            = new();
+    end
+    vertex_apb = new();
+    correlator_vif[0] = correlator_bus[0];
+    correlator_vif[1] = correlator_bus[1];
+    for (int index = 0; index < CORRELATORS; index++) begin
+      for (int link = 0; link < OBJECT_LINKS; link++) begin
+        correlator_vif[index].link_tvalid[link] = 1'b0;
+        correlator_vif[index].link_tlast[link]  = 1'b0;
+        correlator_vif[index].link_tdata[link]  = 64'h0;
+      end
+    end
+
+    if (!$value$plusargs("scenario=%s", scenario_path)) $fatal(1, "no +scenario=<file> given");
+    if (!$value$plusargs("logs=%s", log_prefix)) log_prefix = "two_modes";
+    load(scenario_path);
+
+    // Drivers and hosts
+    for (int link = 0; link < TRACK_LINKS; link++) begin
+      vertex_drivers[link] = new(link, seed * 7 + 101 + 13 * link, vertex_bus, vertex_beats[link]);
+    end
+    vertex_host = new(seed * 7 + 307, vertex_bus, vertex_apb);
+    for (int index = 0; index < CORRELATORS; index++) begin
+      correlator_hosts[index] = new(seed * 11 + 17 * index + 5, correlator_vif[index]);
+      foreach (correlator_apb[index][action]) correlator_hosts[index].push(correlator_apb[index][action]);
+      for (int link = 0; link < OBJECT_LINKS; link++) begin
+        logic [63:0] words[$];
+        logic        lasts[$];
+        int unsigned positions[$];
+        words.delete();
+        lasts.delete();
+        positions.delete();
+        object_drivers[index][link] = new(link, seed * 13 + 29 * index + 3 * link, correlator_vif[index]);
+        foreach (object_beats[index][link][beat]) begin
+          words.push_back(object_beats[index][link][beat].data);
+          lasts.push_back(object_beats[index][link][beat].last);
+          positions.push_back(object_beats[index][link][beat].cycle);
+        end
+        if (words.size() != 0) object_drivers[index][link].add_frame(words, lasts, positions, words.size());
+      end
+    end
+
+    vertex_logger.open({log_prefix, "_vertex.log"}, $sformatf(
+                       "TRACK_LINKS=%0d LINK_TRACKS=%0d OUTPUT_LINKS=%0d test=%s seed=%0d", TRACK_LINKS,
+                       fu_vtx_tb_pkg::LINK_TRACKS, OUTPUT_LINKS, test_name, seed));
+    g_correlator[0].u_logger.open({log_prefix, "_barrel.log"}, $sformatf(
+                                  "TRACKS=30 HADRONIC=20 EM=15 MUONS=4 CANDIDATES=32 test=%s_barrel seed=%0d",
+                                  test_name, seed));
+    g_correlator[1].u_logger.open({log_prefix, "_endcap.log"}, $sformatf(
+                                  "TRACKS=30 HADRONIC=20 EM=15 MUONS=4 CANDIDATES=32 test=%s_endcap seed=%0d",
+                                  test_name, seed));
+
+    for (int link = 0; link < TRACK_LINKS; link++) begin
+      automatic logic [4:0] driven = 5'(link);
+      fork
+        vertex_drivers[driven].run();
+      join_none
+    end
+    fork
+      vertex_host.run();
+      correlator_hosts[0].run();
+      correlator_hosts[1].run();
+    join_none
+    for (int index = 0; index < CORRELATORS; index++) begin
+      for (int link = 0; link < OBJECT_LINKS; link++) begin
+        automatic logic correlator = 1'(index);
+        automatic logic [1:0] driven = 2'(link);
+        fork
+          object_drivers[correlator][driven].run();
+        join_none
+      end
+    end
+
+    // Reset falls before the first edge and is released in mid-cycle
+    #1;
+    rst_n = 1'b0;
+    while (vertex_bus.cycle + 1 < reset_cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    while (vertex_bus.cycle < end_cycle) begin
+      @(posedge clk);
+      if (vertex_bus.cycle > end_cycle + WATCHDOG_MARGIN) $fatal(1, "watchdog");
+    end
+    vertex_logger.finish();
+    g_correlator[0].u_logger.finish();
+    g_correlator[1].u_logger.finish();
+
+    sent = 0;
+    foreach (vertex_drivers[link]) sent += vertex_drivers[link].sent;
+    $display("test %s seed %0d: %0d vertex finder words sent, end cycle %0d", test_name, seed, sent,
+             vertex_bus.cycle);
+    if (vertex_apb.num() != 0) $fatal(1, "%0d vertex finder APB transfers were not run", vertex_apb.num());
+    for (int index = 0; index < CORRELATORS; index++) begin
+      if (!correlator_hosts[index].idle()) $fatal(1, "correlator %0d APB transfers were not run", index);
+    end
+    $finish;
+  end
+
+endmodule
