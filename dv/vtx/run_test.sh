@@ -7,7 +7,8 @@
 # Usage: dv/vtx/run_test.sh <test> [build folder]
 # The build folder defaults to build/vtx_tb at the repository root.
 # VTX_FILELIST names another RTL file list (default rtl/fu_vtx.f),
-# VTX_CHECKERS=0 leaves out the bound checkers of dv/vtx/checkers, and
+# VTX_CHECKERS=0 leaves out the bound checkers of dv/vtx/checkers and the
+# SVA forms of the formal proofs, and
 # VTX_BUILD_ONLY=1 builds without running.
 
 set -u -o pipefail
@@ -38,7 +39,7 @@ build_testbench() {
     return 1
   fi
   rtl_files=$(grep -v -E '^\s*($|#|//|[-+])' "$filelist")
-  checkers=(dv/vtx/checkers/*.sv)
+  checkers=(dv/vtx/checkers/*.sv dv/vtx/formal/*_sva.sv)
   [ "${VTX_CHECKERS:-1}" = 0 ] && checkers=()
   sources=("$filelist" rtl/include/*.vh "${checkers[@]}" dv/vtx/tb/*.sv dv/vtx/tb/*.svh $rtl_files)
   arguments=(--binary --timing --assert -Wall -Wno-fatal -j 2

@@ -1,0 +1,202 @@
+=======================================
+Fusilier-PF vertex finder formal proofs
+=======================================
+
+.. sectnum::
+
+Method
+======
+
+The formal proofs of the vertex finder cover the two places where a fault would lose or double-count a track without changing the schedule: the read-modify-write of each partial histogram, and the ownership of the two histogram banks between the link side and the merge. Each proof is a SymbiYosys job in ``dv/vtx/formal``. Its harness instantiates the units, drives every input that the neighbouring units drive as a free input, and states each property as an immediate assertion. Yosys reads the RTL and the harness through ``read_slang``, and the harness reads unit internals by hierarchical name.
+
+A proof runs in one of three modes. In prove mode with smtbmc the properties hold in every reachable state, shown by k-induction at the stated depth. In prove mode with abc pdr they hold in every reachable state with no bound. In cover mode every cover point is reached within the stated depth from reset, which shows that the states the properties speak about occur.
+
+``dv/vtx/formal/run_formal.sh <build>`` runs every ``.sby`` file in ``dv/vtx/formal``, up to four at once (``FORMAL_JOBS``), prints one line per proof with its mode, bound, engine, result and run time, and ends with ``formal: N passed, M failed``. A proof that fails, errors, ends undecided or passes its time limit of 600 s (``FORMAL_TIMEOUT``) counts as failed, and so does a cover point that is not reached.
+
+The times in the tables are those of one run of ``dv/vtx/formal/run_formal.sh`` with four jobs on a machine shared with other builds, 7 minutes in all. They vary with the machine and its load.
+
+Partial histogram
+=================
+
+Harness
+-------
+
+``fu_formal_vtx_hist`` instantiates one ``fu_vtx_hist`` with the flop build of ``fu_ram_1r1w``, which is what builds without ``FU_ASAP7_MACROS``. The unit has no size parameter, so both banks are full size (52 words of 60 bits). Instead of a model of the whole RAM the harness keeps a shadow of one tracked bin in each bank. The tracked word and lane are free inputs held from the first cycle, so the proof holds for every word and lane, including the four lanes past bin 255 in word 51.
+
+The shadow of a bank is cleared by a header in that bank and takes every selected track of the tracked bin at the histogram stage with the datasheet's rule, the weight min(pT, PT_CAP) >> 1 added and the sum limited to 4,095. A track lands one cycle later unless a header of its bank follows it, and the saturation model of each bank is set by every update that lands and saturates, and cleared by a header.
+
+Properties
+----------
+
+The properties of the partial histogram proof are listed below. The proof shows each of them for every tracked bin.
+
+.. list-table:: Partial histogram proof
+   :header-rows: 1
+   :widths: 40 12 14 10 8 8
+
+   * - Property
+     - Harness
+     - Method
+     - Depth
+     - Result
+     - Time
+   * - ``a_read_matches_shadow``: a merge read of the tracked word returns, in the next cycle, the shadow of its bank in the tracked lane. No update is lost or counted twice, and a word that is not touched reads as zero.
+     - fu_formal_vtx_hist
+     - prove, smtbmc yices, k-induction
+     - 4
+     - pass
+     - 14 s
+   * - ``a_saturate_matches_model``: both saturation flags equal the model in every cycle.
+     - fu_formal_vtx_hist
+     - prove, smtbmc yices, k-induction
+     - 4
+     - pass
+     - 14 s
+   * - ``a_no_read_during_write``: no bank is read at the word that it writes with the same edge, whose result is undefined in the macro.
+     - fu_formal_vtx_hist
+     - prove, smtbmc yices, k-induction
+     - 4
+     - pass
+     - 14 s
+   * - ``a_op_valid``, ``a_op_fields``, ``a_stored0``, ``a_stored1``, ``a_written``, ``a_written_saturate``, ``a_forward``, ``a_op_read``: the update in H1, the stored value of the tracked bin in each bank, the word that H1 writes, the forwarding register and the RAM read data follow the shadow. They make the proof inductive.
+     - fu_formal_vtx_hist
+     - prove, smtbmc yices, k-induction
+     - 4
+     - pass
+     - 14 s
+   * - Cover points: the same bin in consecutive cycles taken from the forwarding register, an update in flight over a bank flip, a header cancelling an update of its bank and one of the other bank landing, a read of a partial and of a saturated bin, and a read while the other bank is written.
+     - fu_formal_vtx_hist
+     - cover, smtbmc yices
+     - 12
+     - all reached by step 4
+     - 2 s
+
+Whether an update of a bin other than the tracked one saturates is taken from the unit's own carry when the saturation model is formed. ``a_written_saturate`` holds that carry to the shadow for the tracked bin, and since the tracked bin is free this holds for every bin.
+
+Environment
+-----------
+
+The harness constrains only what fu_vtx_in and fu_vtx_merge guarantee. The bank ownership proof asserts each of these assumptions at the top, so none is left open.
+
+.. list-table:: Assumptions of the partial histogram proof
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Assumption
+     - Where it is discharged
+   * - Reset in the first cycle, then ``rst_n`` free
+     - No further constraint, every later reset sequence is included
+   * - A track and a header are never at the histogram stage together
+     - ``a_header_object_exclusive`` of the bank ownership proof
+   * - A track names a bin below 256 and a lane below 5
+     - ``a_object_bin`` of the bank ownership proof
+   * - The merge reads a word below 52 of the bank that is not filled, and that bank has no selected track in H1
+     - ``a_merge_not_fill``, ``a_merge_when_due`` and ``a_read_no_write_pending`` of the bank ownership proof
+   * - ``in_fill_bank``, the track fields and the configuration are free in every cycle
+     - No constraint, so a bank may flip in any cycle
+
+Bank ownership
+==============
+
+Harness
+-------
+
+``fu_formal_vtx_bank`` connects ``fu_vtx_in``, one ``fu_vtx_hist`` per link and ``fu_vtx_merge`` as ``fu_vtx_top`` does, with OUTPUT_LINKS = 1. The track links, ENABLE and every configuration field are free inputs in every cycle, and ``rst_n`` is free after a reset in the first cycle. The set strobe of ENABLE is high in the first cycle with ENABLE set, as the register file drives it. The RAM read ports are cut to free values (``cutpoint``), so the proof holds for any histogram data. No property depends on the data.
+
+The harness keeps three small models. A bank is owned by an accepted event from its accept edge to the merge read of its last word. An epoch counts the accepted closes at the edge where the frames are taken, each frame carries the epoch of its header, and each word reaching the histogram stage carries the epoch of the frame that kept it. The update issued at the histogram stage is kept for one cycle with its bank and word.
+
+Properties
+----------
+
+The properties of the bank ownership proof are listed below. The same harness is proved at two sizes, TRACK_LINKS = 2 with LINK_TRACKS = 2 (``fu_vtx_bank``), and TRACK_LINKS = 5 with LINK_TRACKS = 48 (``fu_vtx_bank_links5``). A run of the same harness at TRACK_LINKS = 18 outside the suite passed in 319 s, which is too long for every CI run, so the suite keeps the five-link size, where the newest-ID tree already has an odd entry that passes a level unchanged.
+
+.. list-table:: Bank ownership proof
+   :header-rows: 1
+   :widths: 40 12 14 10 8 8
+
+   * - Property
+     - Harness
+     - Method
+     - Depth
+     - Result
+     - Time
+   * - ``a_merge_not_fill``: the merge never reads the fill bank.
+     - fu_formal_vtx_bank
+     - prove, abc pdr
+     - unbounded
+     - pass
+     - 41 s at 2 links, 76 s at 5 links
+   * - ``a_read_no_write_pending``: while the merge reads, no link has an update in H1 for the bank that it reads.
+     - fu_formal_vtx_bank
+     - prove, abc pdr
+     - unbounded
+     - pass
+     - as above
+   * - ``a_write_issued``, ``a_issued_lands``: every write lands in the bank and word that its update was issued for at the histogram stage, exactly once, unless a header of the same bank cancels it.
+     - fu_formal_vtx_bank
+     - prove, abc pdr
+     - unbounded
+     - pass
+     - as above
+   * - ``a_merge_owned``, ``a_no_write_owned``, ``a_no_clear_owned``, ``a_released``: the merge reads only an owned bank, and from the cycle after its accept edge. An owned bank takes no write after that cycle and no header clear, and it is released by cycle 54 after the accept.
+     - fu_formal_vtx_bank
+     - prove, abc pdr
+     - unbounded
+     - pass
+     - as above
+   * - ``a_merge_schedule``, ``a_merge_word``: the merge reads exactly in cycles C + 6 to C + 57, word w in C + 6 + w, from the bank of the accepted event.
+     - fu_formal_vtx_bank
+     - prove, abc pdr
+     - unbounded
+     - pass
+     - as above
+   * - ``a_word_epoch``, ``a_frame_epoch``, ``a_fill_epoch``, ``a_close_bank``: every track and header reaches the histogram stage while the fill bank is the bank of its frame's epoch, a live frame always belongs to the current epoch, and the close descriptor names the bank of the frames that it took. Every track of an accepted event therefore lands in the bank that the merge reads for it.
+     - fu_formal_vtx_bank
+     - prove, abc pdr
+     - unbounded
+     - pass
+     - as above
+   * - ``a_header_object_exclusive``, ``a_object_bin``: the inputs that the partial histogram proof assumes.
+     - fu_formal_vtx_bank
+     - prove, abc pdr
+     - unbounded
+     - pass
+     - as above
+   * - Cover points: a bank flip with an update in flight, a merge read while another link writes the other bank, a second flip and a second flip with an update in flight, a close discarded for spacing after an accepted one, and a header at the histogram stage in the accept cycle.
+     - fu_formal_vtx_bank
+     - cover, smtbmc yices, 2 links
+     - 80
+     - all reached, the second flip at step 67
+     - 24 s
+
+Together the two proofs give the data property of the histogram. The partial histogram proof shows that each link's bank holds the exact saturated sums of the tracks issued to it since its last header, for every sequence of inputs that the bank ownership proof shows fu_vtx_in and fu_vtx_merge produce. The bank ownership proof shows that those tracks are the tracks of the event that the merge reads, that all of them land before the first read, and that nothing writes or clears the bank until the last read.
+
+Limits
+======
+
+The proofs leave the following to simulation.
+
+* The partial histogram proof uses the flop RAM. The macro path of ``fu_ram_1r1w`` (``FU_ASAP7_MACROS``) is not in any proof, and ``a_no_read_during_write`` stands for its undefined read-during-write result.
+* The bank ownership proof cuts the RAM read data, so the adder trees, the merge group outputs, the event descriptor fields other than the bank, and the HIST_SATURATE flag of the merge are not proved.
+* fu_vtx_csr is not in the harness. ENABLE and the configuration are free in every cycle, which includes every sequence the register file can drive. The staging and commit rules are not proved.
+* fu_vtx_peak, fu_vtx_centroid, fu_vtx_out and fu_vtx_csr have no proof.
+* The bank ownership proof holds at TRACK_LINKS = 2 and 5 in the suite, and at 18 in one run outside it, with OUTPUT_LINKS = 1. OUTPUT_LINKS does not reach the histogram path.
+
+Simulation checkers
+===================
+
+Each proof is restated as concurrent assertions in a checker that binds into the design. ``dv/vtx/run_test.sh`` builds the two files into the testbench with the checkers of ``dv/vtx/checkers``. The histogram checker keeps a shadow of every bin of both banks rather than one tracked bin. The bank checker is bound into fu_vtx_top and reads its units by name, with the ownership and epoch models of the proof, and it states the merge schedule with sequences (``in_accept |-> ##3`` the first read, then one word per cycle). With both bound next to the checkers of ``dv/vtx/checkers``, the 42 tests of ``dv/vtx/tests.list`` ran without an assertion failure and passed the model check.
+
+.. list-table:: Concurrent checkers
+   :header-rows: 1
+   :widths: 32 18 50
+
+   * - File
+     - Bound into
+     - Properties
+   * - fu_formal_vtx_hist_sva.sv
+     - fu_vtx_hist
+     - The partial histogram proof over every bin, with the input rules of its environment.
+   * - fu_formal_vtx_bank_sva.sv
+     - fu_vtx_top
+     - The bank ownership proof, run in simulation at the full link count.

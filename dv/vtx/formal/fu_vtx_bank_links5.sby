@@ -1,0 +1,30 @@
+# =============================================================================
+# fu_vtx_bank_links5.sby
+# Histogram bank ownership at five links
+# =============================================================================
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --allow-use-before-declare -I . fu_ram_1r1w.v fu_vtx_in_frame.v fu_vtx_in_newest.v fu_vtx_in.v fu_vtx_hist.v fu_vtx_merge_tree.v fu_vtx_merge.v fu_formal_vtx_bank.sv --top fu_formal_vtx_bank -G TRACK_LINKS=5 -G LINK_TRACKS=48
+prep -top fu_formal_vtx_bank
+cutpoint t:$mem_v2
+opt_clean
+stat
+
+[files]
+rtl/fu_ram_1r1w.v
+rtl/include/fu_ram_choice.vh
+rtl/fu_vtx_in_frame.v
+rtl/fu_vtx_in_newest.v
+rtl/fu_vtx_in.v
+rtl/fu_vtx_hist.v
+rtl/fu_vtx_merge_tree.v
+rtl/fu_vtx_merge.v
+rtl/include/fu_vtx_defaults.vh
+rtl/include/fu_vtx_fields.vh
+rtl/include/fu_vtx_schedule.vh
+dv/vtx/formal/fu_formal_vtx_bank.sv

@@ -1,0 +1,122 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_formal.sh
+# Run every vertex finder proof and summarize
+# =============================================================================
+set -uo pipefail
+
+if [ $# -ne 1 ]; then
+  echo "usage: bash dv/vtx/formal/run_formal.sh <build-dir>" >&2
+  exit 2
+fi
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+mkdir -p "$1"
+build=$(cd "$1" && pwd)
+limit=${FORMAL_TIMEOUT:-600}
+passed=0
+failed=0
+
+cd "$root"
+
+for tool in sby yosys yosys-abc yices-smt2 timeout; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "formal: $tool not found"
+    echo "formal: 0 passed, 1 failed"
+    exit 1
+  fi
+done
+
+shopt -s nullglob
+proofs=(dv/vtx/formal/*.sby)
+if [ ${#proofs[@]} -eq 0 ]; then
+  echo "formal: no .sby file in dv/vtx/formal"
+  echo "formal: 0 passed, 1 failed"
+  exit 1
+fi
+
+# -----------------------------------------------------------------------------
+# One proof
+# -----------------------------------------------------------------------------
+option() {
+  awk -v key="$2" '
+    /^\[/ { section = $0; next }
+    section == "[options]" && $1 == key { print $2; exit }
+  ' "$1"
+}
+
+engine() {
+  awk '/^\[/ { section = $0; next } section == "[engines]" && NF { print $1 "-" $2; exit }' "$1"
+}
+
+run_proof() {
+  local proof=$1 name mode depth solver bound start code seconds status detail
+  name=$(basename "$proof" .sby)
+  mode=$(option "$proof" mode)
+  depth=$(option "$proof" depth)
+  solver=$(engine "$proof")
+  case "$mode-$solver" in
+    prove-abc-pdr) bound="unbounded" ;;
+    prove-*) bound="k-induction depth ${depth:-20}" ;;
+    *) bound="depth ${depth:-20}" ;;
+  esac
+
+  start=$(date +%s)
+  timeout "$limit" sby -f -d "$build/$name" "$proof" > "$build/$name.log" 2>&1
+  code=$?
+  seconds=$(($(date +%s) - start))
+
+  status=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$build/$name.log" | tail -n 1)
+  if [ $code -eq 124 ]; then
+    status=TIMEOUT
+  elif [ -z "$status" ]; then
+    status=ERROR
+  fi
+
+  if [ "$status" = PASS ] && [ $code -eq 0 ]; then
+    echo "formal: $name $mode $bound $solver PASS ${seconds} s" > "$build/$name.result"
+  else
+    detail=$(grep -m 1 -oE 'failed assertion [^ ]+' "$build/$name.log")
+    if [ -z "$detail" ]; then
+      detail=$(sed -n '/unreached cover statements:/{n;s/.*summary: *\([^ ]*\).*/unreached cover \1/p;q}' \
+        "$build/$name.log")
+    fi
+    echo "formal: $name $mode $bound $solver $status ${seconds} s ${detail:+($detail)} see $build/$name.log" \
+      > "$build/$name.result"
+  fi
+}
+
+# -----------------------------------------------------------------------------
+# All proofs, at most FORMAL_JOBS at once
+# -----------------------------------------------------------------------------
+# Each engine runs on one core, so the jobs share out the cores that CI gives.
+jobs_limit=${FORMAL_JOBS:-4}
+
+for proof in "${proofs[@]}"; do
+  rm -f "$build/$(basename "$proof" .sby).result"
+done
+
+for proof in "${proofs[@]}"; do
+  while [ "$(jobs -r -p | wc -l)" -ge "$jobs_limit" ]; do
+    wait -n
+  done
+  run_proof "$proof" &
+done
+wait
+
+for proof in "${proofs[@]}"; do
+  name=$(basename "$proof" .sby)
+  if [ -f "$build/$name.result" ]; then
+    line=$(cat "$build/$name.result")
+  else
+    line="formal: $name ERROR no result, see $build/$name.log"
+  fi
+  echo "$line"
+  case "$line" in
+    *" PASS "*) passed=$((passed + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done
+
+echo "formal: $passed passed, $failed failed"
+[ $failed -eq 0 ]
