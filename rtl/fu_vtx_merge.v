@@ -165,7 +165,8 @@ module fu_vtx_merge #(
   // ---------------------------------------------------------------------------
   // The close descriptor holds until the next in_close, at least 63 cycles
   // on, so it is taken straight from fu_vtx_in with group 0. The bank's
-  // saturation flags are final by then because its last write landed by C+5.
+  // saturation flags are final by then because its last write landed with
+  // the edge ending C+4.
   reg     [   TRACK_LINKS-1:0] saturate_bank;
   reg     [VTX_FLAG_WIDTH-1:0] flags_next;
   integer                      link_index;

@@ -13,12 +13,12 @@ module fu_vtx_top #(
     input wire rst_n,
 
     input wire [TRACK_LINKS*VTX_WORD_WIDTH-1:0] track_tdata,
-    input wire [             TRACK_LINKS-1:0] track_tvalid,
-    input wire [             TRACK_LINKS-1:0] track_tlast,
+    input wire [               TRACK_LINKS-1:0] track_tvalid,
+    input wire [               TRACK_LINKS-1:0] track_tlast,
 
     output wire [OUTPUT_LINKS*VTX_WORD_WIDTH-1:0] vertex_tdata,
-    output wire [              OUTPUT_LINKS-1:0] vertex_tvalid,
-    output wire [              OUTPUT_LINKS-1:0] vertex_tlast,
+    output wire [               OUTPUT_LINKS-1:0] vertex_tvalid,
+    output wire [               OUTPUT_LINKS-1:0] vertex_tlast,
 
     input  wire [VTX_APB_ADDRESS_WIDTH-1:0] apb_paddr,
     input  wire                             apb_psel,
@@ -57,80 +57,80 @@ module fu_vtx_top #(
   // ---------------------------------------------------------------------------
   // Interconnect
   // ---------------------------------------------------------------------------
-  wire                                            csr_enable;
-  wire                                            csr_enable_set;
-  wire [                   VTX_QUALITY_WIDTH-1:0] csr_quality_min;
-  wire [                        VTX_PT_WIDTH-1:0] csr_pt_min;
-  wire [                        VTX_PT_WIDTH-1:0] csr_pt_cap;
-  wire [                    VTX_WINDOW_WIDTH-1:0] csr_window;
-  wire [                       VTX_SUM_WIDTH-1:0] csr_vertex_min_sum;
-  wire [                      MODE_BUS_WIDTH-1:0] csr_output_mode;
+  wire                                          csr_enable;
+  wire                                          csr_enable_set;
+  wire [                 VTX_QUALITY_WIDTH-1:0] csr_quality_min;
+  wire [                      VTX_PT_WIDTH-1:0] csr_pt_min;
+  wire [                      VTX_PT_WIDTH-1:0] csr_pt_cap;
+  wire [                  VTX_WINDOW_WIDTH-1:0] csr_window;
+  wire [                     VTX_SUM_WIDTH-1:0] csr_vertex_min_sum;
+  wire [                    MODE_BUS_WIDTH-1:0] csr_output_mode;
 
-  wire [                         TRACK_LINKS-1:0] in_hist_object;
-  wire [                         TRACK_LINKS-1:0] in_hist_header;
-  wire [            TRACK_LINKS*VTX_PT_WIDTH-1:0] in_hist_pt;
-  wire [       TRACK_LINKS*VTX_QUALITY_WIDTH-1:0] in_hist_quality;
-  wire [  TRACK_LINKS*VTX_HIST_ADDRESS_WIDTH-1:0] in_hist_word;
-  wire [          TRACK_LINKS*VTX_LANE_WIDTH-1:0] in_hist_lane;
-  wire                                            in_fill_bank;
-  wire                                            in_accept;
-  wire                                            in_close;
-  wire                                            in_close_bank;
-  wire [                  VTX_EVENT_ID_WIDTH-1:0] in_close_event_id;
-  wire [                VTX_FRONT_FLAG_WIDTH-1:0] in_close_flags;
-  wire [                    VTX_WINDOW_WIDTH-1:0] in_close_window;
-  wire [                       VTX_SUM_WIDTH-1:0] in_close_vertex_min_sum;
-  wire [                      MODE_BUS_WIDTH-1:0] in_close_output_mode;
-  wire                                            in_error_capacity;
-  wire                                            in_error_range;
-  wire                                            in_error_framing;
-  wire                                            in_discard;
+  wire [                       TRACK_LINKS-1:0] in_hist_object;
+  wire [                       TRACK_LINKS-1:0] in_hist_header;
+  wire [          TRACK_LINKS*VTX_PT_WIDTH-1:0] in_hist_pt;
+  wire [     TRACK_LINKS*VTX_QUALITY_WIDTH-1:0] in_hist_quality;
+  wire [TRACK_LINKS*VTX_HIST_ADDRESS_WIDTH-1:0] in_hist_word;
+  wire [        TRACK_LINKS*VTX_LANE_WIDTH-1:0] in_hist_lane;
+  wire                                          in_fill_bank;
+  wire                                          in_accept;
+  wire                                          in_close;
+  wire                                          in_close_bank;
+  wire [                VTX_EVENT_ID_WIDTH-1:0] in_close_event_id;
+  wire [              VTX_FRONT_FLAG_WIDTH-1:0] in_close_flags;
+  wire [                  VTX_WINDOW_WIDTH-1:0] in_close_window;
+  wire [                     VTX_SUM_WIDTH-1:0] in_close_vertex_min_sum;
+  wire [                    MODE_BUS_WIDTH-1:0] in_close_output_mode;
+  wire                                          in_error_capacity;
+  wire                                          in_error_range;
+  wire                                          in_error_framing;
+  wire                                          in_discard;
 
-  wire [TRACK_LINKS*VTX_HIST_WORD_WIDTH-1:0] hist_read_data;
-  wire [      TRACK_LINKS*VTX_BANKS-1:0] hist_saturate;
+  wire [   TRACK_LINKS*VTX_HIST_WORD_WIDTH-1:0] hist_read_data;
+  wire [             TRACK_LINKS*VTX_BANKS-1:0] hist_saturate;
 
-  wire                                   merge_read_enable;
-  wire [     VTX_HIST_ADDRESS_WIDTH-1:0] merge_read_word;
-  wire                                   merge_read_bank;
-  wire                                   merge_group_valid;
-  wire                                   merge_group_first;
-  wire                                   merge_group_last;
-  wire [                 BINS_WIDTH-1:0] merge_group_bins;
-  wire [         VTX_EVENT_ID_WIDTH-1:0] merge_event_id;
-  wire [             VTX_FLAG_WIDTH-1:0] merge_flags;
-  wire [           VTX_WINDOW_WIDTH-1:0] merge_window;
-  wire [              VTX_SUM_WIDTH-1:0] merge_vertex_min_sum;
-  wire [             MODE_BUS_WIDTH-1:0] merge_output_mode;
+  wire                                          merge_read_enable;
+  wire [            VTX_HIST_ADDRESS_WIDTH-1:0] merge_read_word;
+  wire                                          merge_read_bank;
+  wire                                          merge_group_valid;
+  wire                                          merge_group_first;
+  wire                                          merge_group_last;
+  wire [                        BINS_WIDTH-1:0] merge_group_bins;
+  wire [                VTX_EVENT_ID_WIDTH-1:0] merge_event_id;
+  wire [                    VTX_FLAG_WIDTH-1:0] merge_flags;
+  wire [                  VTX_WINDOW_WIDTH-1:0] merge_window;
+  wire [                     VTX_SUM_WIDTH-1:0] merge_vertex_min_sum;
+  wire [                    MODE_BUS_WIDTH-1:0] merge_output_mode;
 
-  wire                                   peak_done;
-  wire [                            1:0] peak_valid;
-  wire [         VTX_POSITION_WIDTH-1:0] peak_position0;
-  wire [         VTX_POSITION_WIDTH-1:0] peak_position1;
-  wire [              VTX_SUM_WIDTH-1:0] peak_sum0;
-  wire [              VTX_SUM_WIDTH-1:0] peak_sum1;
-  wire [          WINDOW_BINS_WIDTH-1:0] peak_bins0;
-  wire [          WINDOW_BINS_WIDTH-1:0] peak_bins1;
-  wire [         VTX_EVENT_ID_WIDTH-1:0] peak_event_id;
-  wire [             VTX_FLAG_WIDTH-1:0] peak_flags;
-  wire [           VTX_WINDOW_WIDTH-1:0] peak_window;
-  wire [             MODE_BUS_WIDTH-1:0] peak_output_mode;
+  wire                                          peak_done;
+  wire [                                   1:0] peak_valid;
+  wire [                VTX_POSITION_WIDTH-1:0] peak_position0;
+  wire [                VTX_POSITION_WIDTH-1:0] peak_position1;
+  wire [                     VTX_SUM_WIDTH-1:0] peak_sum0;
+  wire [                     VTX_SUM_WIDTH-1:0] peak_sum1;
+  wire [                 WINDOW_BINS_WIDTH-1:0] peak_bins0;
+  wire [                 WINDOW_BINS_WIDTH-1:0] peak_bins1;
+  wire [                VTX_EVENT_ID_WIDTH-1:0] peak_event_id;
+  wire [                    VTX_FLAG_WIDTH-1:0] peak_flags;
+  wire [                  VTX_WINDOW_WIDTH-1:0] peak_window;
+  wire [                    MODE_BUS_WIDTH-1:0] peak_output_mode;
 
-  wire                                   centroid_done;
-  wire [                            1:0] centroid_valid;
-  wire [               VTX_Z0_WIDTH-1:0] centroid_z0_0;
-  wire [               VTX_Z0_WIDTH-1:0] centroid_z0_1;
-  wire [              VTX_SUM_WIDTH-1:0] centroid_sum0;
-  wire [              VTX_SUM_WIDTH-1:0] centroid_sum1;
-  wire [         VTX_EVENT_ID_WIDTH-1:0] centroid_event_id;
-  wire [             VTX_FLAG_WIDTH-1:0] centroid_flags;
-  wire [             MODE_BUS_WIDTH-1:0] centroid_output_mode;
+  wire                                          centroid_done;
+  wire [                                   1:0] centroid_valid;
+  wire [                      VTX_Z0_WIDTH-1:0] centroid_z0_0;
+  wire [                      VTX_Z0_WIDTH-1:0] centroid_z0_1;
+  wire [                     VTX_SUM_WIDTH-1:0] centroid_sum0;
+  wire [                     VTX_SUM_WIDTH-1:0] centroid_sum1;
+  wire [                VTX_EVENT_ID_WIDTH-1:0] centroid_event_id;
+  wire [                    VTX_FLAG_WIDTH-1:0] centroid_flags;
+  wire [                    MODE_BUS_WIDTH-1:0] centroid_output_mode;
 
-  wire                                   out_event_done;
-  wire [         VTX_EVENT_ID_WIDTH-1:0] out_event_id;
-  wire [             VTX_FLAG_WIDTH-1:0] out_event_flags;
-  wire [       VTX_OUT_VERTEX_WIDTH-1:0] out_event_vertex;
-  wire [              VTX_SUM_WIDTH-1:0] out_event_sum0;
-  wire [              VTX_SUM_WIDTH-1:0] out_event_sum1;
+  wire                                          out_event_done;
+  wire [                VTX_EVENT_ID_WIDTH-1:0] out_event_id;
+  wire [                    VTX_FLAG_WIDTH-1:0] out_event_flags;
+  wire [              VTX_OUT_VERTEX_WIDTH-1:0] out_event_vertex;
+  wire [                     VTX_SUM_WIDTH-1:0] out_event_sum0;
+  wire [                     VTX_SUM_WIDTH-1:0] out_event_sum1;
 
   // ---------------------------------------------------------------------------
   // Link framing and event close
