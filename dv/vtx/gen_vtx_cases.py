@@ -6,10 +6,12 @@
 #
 # Usage: gen_vtx_cases.py <test> <scenario file>, or gen_vtx_cases.py --list.
 # The test definition is dv/tests/cases/vtx/<test>.ini. Its recipe names one
-# of the builders of recipes_vtx.py, and its seed fixes every random choice.
+# of the builders of recipes_vtx.py, or of the module that its recipes key
+# names, and its seed fixes every random choice.
 
 import argparse
 import configparser
+import importlib
 import pathlib
 import random
 import sys
@@ -277,15 +279,15 @@ def read_case(name):
 
 def scenario_lines(name):
     sys.path.insert(0, str(HERE))
-    import recipes_vtx
     case = read_case(name)
+    recipes = importlib.import_module(case.get("recipes", "recipes_vtx")).RECIPES
     recipe = case.get("recipe", name)
-    if recipe not in recipes_vtx.RECIPES:
+    if recipe not in recipes:
         raise SystemExit("error: unknown recipe %s" % recipe)
     seed = int(case["seed"])
     scenario = Scenario(random.Random(seed), case, name)
     scenario.case_seed = seed
-    recipes_vtx.RECIPES[recipe](scenario)
+    recipes[recipe](scenario)
     scenario.finish()
     return scenario.lines()
 

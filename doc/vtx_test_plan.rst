@@ -1,0 +1,283 @@
+===================================
+Fusilier-PF vertex finder test plan
+===================================
+
+.. sectnum::
+
+Verification design
+===================
+
+Every top-level test drives ``fu_vtx_top`` from the SystemVerilog testbench in ``dv/vtx/tb``. Link drivers play the words of the 18 track links, an APB host runs the test's register transfers and resets, and a logger writes every input word, APB transfer, reset edge, output word and irq change. The scenario of a test is written by ``dv/vtx/gen_vtx_cases.py`` from its definition in ``dv/tests/cases/vtx`` and the recipe that the definition names, so a test is fixed by its recipe and seed.
+
+The checker ``dv/vtx/model/fu_vtx_check.py`` replays the log through the bit-exact model ``dv/vtx/model/fu_vtx_model.py``, which is written from the interface datasheet. It compares every output word in its cycle, every APB read and error response and the irq level with the model. A test passes when every comparison matches and the number of emitted and discarded events is the one that the test expects.
+
+Bound SystemVerilog checkers in ``dv/vtx/checkers`` carry the assertions of every unit and run in every test, so an assertion failure fails the test. The testbench stops a test that runs 2,000 cycles past its planned end.
+
+Suites
+======
+
+The suites of this plan run from the Makefile targets below.
+
+============== ===================================== ========================================================
+Target         Script                                Content
+============== ===================================== ========================================================
+vtx-test-top   ``dv/vtx/run_suite.sh``               Every test of ``dv/vtx/tests.list``
+vtx-coverage   ``dv/vtx/coverage/run_coverage.sh``   Line, branch and cover point coverage of the same tests
+vtx-mutants    ``dv/vtx/mutants/run_vtx_mutants.sh`` The mutant table of ``dv/vtx/mutants``
+============== ===================================== ========================================================
+
+Top-level tests
+===============
+
+Occupancy and rate
+------------------
+
+The tests below run events that keep the input contract.
+
+.. list-table:: Occupancy and rate tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it covers
+   * - vtx_back_to_back_full
+     - 24 events with 48 tracks on every link, closing every 63 cycles, with register reads in flight.
+   * - vtx_empty_events
+     - Empty frames on every link, mixed occupancy, and events whose tracks all fail the quality cut.
+   * - vtx_random_mix_1 to 3
+     - 80 to 120 events of random occupancy and spacing with input errors, discarded closes and commits.
+
+Histogram
+---------
+
+The tests below reach the read-modify-write hazards and the saturation of the partial histograms.
+
+.. list-table:: Histogram tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it covers
+   * - vtx_saturation
+     - One link far above a partial bin, every link full in one bin, a bin at exactly 4,095 and at 4,096.
+   * - vtx_same_word
+     - Tracks of one link hitting one histogram word or one bin in consecutive cycles.
+   * - vtx_review_last_word_edges
+     - The last words of every event in histogram words 0 and 51 on every link.
+
+Vertex search and centroid
+--------------------------
+
+The tests below cover the window sums, the peak test, the ranking of the top two and the centroid.
+
+.. list-table:: Vertex search tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it covers
+   * - vtx_peak_edges
+     - Peaks at bins 0 and 255 and across word boundaries, at WINDOW 1 to 4 with commits between.
+   * - vtx_window1 to 4
+     - Vertex search at one WINDOW value each, on directed and random events.
+   * - vtx_equal_peaks, vtx_equal_peaks_w3
+     - Equal peaks, three equal peaks, plateaus and equal peaks at both edges, at WINDOW 1 and 3.
+   * - vtx_vertex_count
+     - Events with two, one and no vertex around VERTEX_MIN_SUM.
+   * - vtx_review_window1_split
+     - WINDOW 1 with a vertex over two neighbouring bins and a second vertex elsewhere.
+   * - vtx_reciprocal_sweep
+     - Vertex sums that select every one of the 256 reciprocal entries, at exponents 8 to 11, and sums below 256.
+
+Framing and input errors
+------------------------
+
+The tests below break the input contract.
+
+.. list-table:: Framing and input error tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it covers
+   * - vtx_error_reserved, vtx_error_minus512
+     - Track words with reserved bits set, or with eta, phi or z0 of -512.
+   * - vtx_error_range_tlast
+     - Out-of-range words that carry ``tlast``.
+   * - vtx_error_capacity
+     - Frames over LINK_TRACKS kept words, with an out-of-range word among them.
+   * - vtx_error_outside
+     - Object words before a header and after ``tlast``.
+   * - vtx_error_replaced, vtx_error_lost_tlast
+     - Pending frames replaced by a new header, and open frames ended by one.
+   * - vtx_replaced_mid_event
+     - Frames replaced and lost in mid-event, while other links of the event are filling.
+   * - vtx_older_id, vtx_older_id_tree, vtx_older_id_survivors
+     - Pending frames of older event IDs, IDs spread over more than half the ID space, and survivors of the newest-ID tree that close the event.
+   * - vtx_discard_spacing, vtx_close_spacing_exact
+     - Closes discarded for spacing, and closes 62, 63 and 64 cycles after the last accepted close.
+
+Configuration, enable and commit
+--------------------------------
+
+The tests below cover the staging and active copies and the ENABLE rules.
+
+.. list-table:: Configuration tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it covers
+   * - vtx_commit_edges
+     - COMMIT writes completing in each cycle from C - 1 to C + 3.
+   * - vtx_commit_absorbed
+     - A second COMMIT write, and a staging write, completing with the accept edge or the idle edge at which a pending commit applies, and in the cycles next to it.
+   * - vtx_review_commit_fields
+     - A COMMIT pending while an event closes, for each configuration field, with tracks in the cycles right after the close.
+   * - vtx_idle_commit
+     - Commits while idle, while disabled with an event in flight, and at event boundaries.
+   * - vtx_enable_edges
+     - ENABLE cleared around closes and set while frames are open.
+   * - vtx_enable_set_edge
+     - Words on the ports in the cycle E of an ENABLE-setting write and next to it (a header on an open and on a pending frame, an out-of-range word, a word past capacity), and older-ID discards due at the edges ending E, E + 1 and E + 2.
+
+Registers and reset
+-------------------
+
+The tests below cover the register map, the sticky bits and reset.
+
+.. list-table:: Register and reset tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it covers
+   * - vtx_registers
+     - Reset values, strobes, read-only and unmapped addresses, WINDOW values and PSLVERR of every register.
+   * - vtx_status_edges
+     - STATUS and counters read in each cycle around the accept and output edges, and IDLE after ENABLE is cleared.
+   * - vtx_sticky_irq
+     - Each sticky bit set and cleared, interrupt masks, and a set and a clear with one edge.
+   * - vtx_last_registers
+     - LAST_EVENT, LAST_VERTEX, LAST_SUM0 and LAST_SUM1 read in the cycles around their update edge, after events with two vertices and with one.
+   * - vtx_regs_header
+     - The transfers of the software register header's program, checked against the register map.
+   * - vtx_reset_mid_traffic
+     - Resets at several points of an event and frames that started in reset.
+   * - vtx_apb_first_cycle_after_reset
+     - APB transfers whose access cycle is one of the first cycles after a reset.
+
+Cover points
+============
+
+The cover points are concurrent cover properties in ``dv/vtx/coverage/fu_vtx_cover.sv``. One cover module per unit is bound into that unit for the coverage build only, so the cover points see the unit's own signals. The description of each point is the comment line above its label. The hits and the number of tests that hit each point, given in the table below, were read from the merged coverage database of ``make vtx-coverage`` (``dv/vtx/coverage/run_coverage.sh``) over the 44 tests of ``dv/vtx/tests.list``.
+
+========================== ==== ==================================== ===== =====
+Cover point                Unit Description                          Hits  Tests
+========================== ==== ==================================== ===== =====
+c_accept_back_to_back      in   Accepts 63 cycles apart              742   40
+c_close_discarded          in   Close discarded for spacing          25    7
+c_close_enable_cleared     in   Close taken, ENABLE already clear    5     2
+c_pending_while_disabled   in   All pending, ENABLE clear            36    1
+c_framing_header           in   Replaced frame or lost tlast         97    12
+c_framing_older            in   Older pending frame discarded        45    4
+c_framing_older_several    in   Several older frames at once         42    3
+c_framing_at_close         in   Framing pulse in close cycle         6     3
+c_capacity                 in   Extra word past capacity             60    7
+c_range                    in   Out-of-range word                    75    10
+c_enable_header            in   Header in the ENABLE edge cycle      2     1
+c_enable_object            in   Object in the ENABLE edge cycle      6     3
+c_enable_older             in   Older discard due after ENABLE       2     1
+c_hist_forward             hist Same word in consecutive cycles      28687 38
+c_hist_read_touched        hist Touched word read back               65011 39
+c_hist_cancel              hist Header cancels a write               49    9
+c_hist_land_at_header      hist Header, closed event write lands     395   26
+c_hist_saturate            hist Partial bin saturates                10678 36
+c_hist_capped              hist Weight limited by PT_CAP             13666 7
+c_hist_weight_large        hist Weight of 4,096 or more              5256  35
+c_hist_last_word           hist Track in the last word               525   37
+c_peak_none                peak No vertex                            21    7
+c_peak_one                 peak One vertex only                      79    16
+c_peak_two                 peak Two vertices                         895   42
+c_peak_tie                 peak Equal sums of both vertices          34    10
+c_peak_first_position      peak Vertex at position zero              35    14
+c_peak_last_position       peak Vertex at the last position          39    12
+c_window_1                 peak Window 1                             150   13
+c_window_2                 peak Window 2                             121   9
+c_window_3                 peak Window 3                             568   29
+c_window_4                 peak Window 4                             156   10
+c_minimum_zero             peak VERTEX_MIN_SUM of zero               81    5
+c_commit_accept            csr  Commit at an accept edge             119   9
+c_commit_idle              csr  Commit while idle                    34    27
+c_commit_absorbed_accept   csr  COMMIT write absorbed at accept      1     1
+c_commit_absorbed_idle     csr  COMMIT write absorbed while idle     2     1
+c_commit_request_at_accept csr  COMMIT write at accept, none pending 2     1
+c_commit_repeated          csr  Second COMMIT while pending          4     3
+c_refused_pending          csr  Staging write refused, pending       18    3
+c_refused_at_apply         csr  Staging write refused at apply       1     1
+c_refused_window           csr  WINDOW value refused                 17    2
+c_address_error            csr  Unmapped address                     53    2
+c_access_after_reset       csr  Access completes after reset         13    2
+c_sticky_set_clear         csr  Sticky set and clear together        1     1
+c_irq                      csr  Interrupt raised                     50553 38
+c_two_events_in_flight     csr  Two events in flight                 13934 41
+c_reset_in_flight          csr  Reset with an event in flight        5     1
+c_flag_capacity            out  Event flagged CAPACITY               19    6
+c_flag_range               out  Event flagged RANGE                  46    9
+c_flag_framing             out  Event flagged FRAMING                72    13
+c_flag_discard             out  Event flagged DISCARD                25    7
+c_flag_saturate            out  Event flagged HIST_SATURATE          449   36
+c_flag_none                out  Event with every flag clear          476   25
+========================== ==== ==================================== ===== =====
+
+The bound checkers of ``dv/vtx/checkers`` carry a few cover properties of their own. The coverage report lists their counts for information, and they are not part of its verdict.
+
+Code coverage
+=============
+
+``dv/vtx/coverage/run_coverage.sh [jobs] [build folder]`` builds the testbench of ``dv/vtx/tb`` with the same sources and options as ``dv/vtx/run_test.sh``, adds Verilator ``--coverage-line --coverage-user`` and the cover modules, and runs every test of ``dv/vtx/tests.list`` with its own coverage file. ``verilator_coverage --write`` merges the files and ``verilator_coverage --annotate`` annotates the sources. ``dv/vtx/coverage/vtx_coverage_report.py`` counts the files of ``rtl/fu_vtx.f`` that match ``rtl/fu_vtx_*.v`` with the functions of the correlator's ``dv/coverage/coverage_report.py``, so lines, branch arms and exclusions are counted as in the correlator's report. The shared ``fu_ram_1r1w.v`` and ``fu_reset_sync.v`` are counted by the correlator's coverage run. Testbench, checker and cover files are never counted.
+
+The run fails below 90 % of lines or of branch arms, when a cover point is never hit, when a test fails that is not listed in ``dv/vtx/known_issues.list``, and when a report section cannot be made (a missing tool, file or annotation, an unparsed line of the coverage data, or an exclusion that no longer matches its RTL line).
+
+``dv/vtx/coverage/exclusions.txt`` removes code that no test can reach, each entry with its reason. The entries are of the two kinds below.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Code
+     - Reason
+   * - ``phase_count`` of fu_vtx_merge and ``phase_value`` of fu_vtx_peak, fu_vtx_centroid and fu_vtx_out
+     - Constant functions called only in localparams, so they run at elaboration and never in simulation
+   * - The nine ``default`` arms of ``fu_vtx_reciprocal.v``
+     - The eight inner cases list all 32 values of their 5-bit selector and the outer case all 8 values of its 3-bit selector, so no default is reachable
+
+The figures below were measured by ``make vtx-coverage`` (``dv/vtx/coverage/run_coverage.sh 4``) over the 44 tests of ``dv/vtx/tests.list``, all passing. Without any exclusion the same run covers 811 of 832 lines (97.48 %) and 446 of 455 branch arms (98.02 %), and the uncovered lines and arms are exactly the excluded ones.
+
+.. list-table:: Code coverage of rtl/fu_vtx_*.v
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Measure
+     - Covered
+     - Total
+     - Share
+   * - Lines
+     - 811
+     - 811
+     - 100.00 %
+   * - Branch arms
+     - 446
+     - 446
+     - 100.00 %
+   * - Cover points
+     - 53
+     - 53
+     - 100 %
+
+``fu_vtx_top.v`` holds only continuous assignments and instances, so it carries no line or branch point. Verilator counts a line only inside a procedural block, a branch arm or a ``?:``, so a continuous assignment without a ``?:`` is not measured by these figures. Every one of the 256 reciprocal entries is reached by ``vtx_reciprocal_sweep``.
+
+Mutation check
+==============
+
+The vertex finder's mutation check is described in ``dv/vtx/mutants/README.rst``. Its table holds 30 one-line faults of ``rtl/fu_vtx_*.v``, 15 in control logic and 15 in data logic, each applied to a copy and run against its own top-level test. The last run was made by ``dv/vtx/mutants/run_vtx_mutants.sh -j 4``, the script of ``make vtx-mutants`` with four mutants at a time, on a machine of 8 cores that other builds shared. It killed 29 mutants and left one survivor, v20, which is waived in ``dv/vtx/mutants/waivers.tsv`` with a reason argued from the RTL, not proved. It took 1,099 s. The target runs as many mutants at a time as the machine has cores, and that run was not measured.
