@@ -7,7 +7,9 @@
 # Usage: draw_mutants.py [--seed S] [--count N] [--output FILE] [--candidates FILE]
 #        draw_mutants.py --check
 # The draw is reproducible from its seed. --check draws again and compares
-# the result with the committed table.
+# the result with the committed table. The constants below give the file set,
+# units, table and test rules of the correlator. Another block's draw script
+# imports this module, sets its own values and calls main().
 
 import argparse
 import hashlib
@@ -29,8 +31,14 @@ UNIT_MINIMUM = 2
 UNIT_MAXIMUM = 5
 RAM_MAXIMUM = 1
 
-# Generated tables, top-level wiring and the reset synchronizer hold no unit logic
+# Candidate files are rtl/<FILE_PATTERN>. Generated tables, top-level wiring
+# and the reset synchronizer hold no unit logic, and the vertex finder's files
+# belong to its own table.
+FILE_PATTERN = "fu_*.v"
+UNIT_PREFIX = "fu_"
 EXCLUDED_FILES = ("fu_puppi_reciprocal.v", "fu_top.v", "fu_reset_sync.v")
+EXCLUDED_PREFIXES = ("fu_vtx_",)
+ID_PREFIX = "m"
 
 OPERATORS = (
     "invert_condition",
@@ -142,7 +150,7 @@ def classify(target, text, single_bit=False):
 
 
 def unit_of(name):
-    stem = name[len("fu_"):-len(".v")]
+    stem = name[len(UNIT_PREFIX):-len(".v")]
     if stem.startswith("ram_"):
         return "ram"
     return stem.split("_")[0]
@@ -771,6 +779,7 @@ def mutate(source, number, seed):
 # fu_sort line, the RAM wrapper test every wrapper line. A reset value of a
 # unit without its own testbench goes to the reset test.
 RESET_TEST = "reset_mid_traffic"
+RESET_UNITS = ("in", "esum", "pv", "out", "csr")
 TEST_RULES = (
     ("link", None, None, "unit:link"),
     ("puppi", None, None, "unit:puppi"),
@@ -806,7 +815,7 @@ TEST_RULES = (
 
 
 def choose_test(unit, kind, text, in_reset):
-    if in_reset and unit in ("in", "esum", "pv", "out", "csr"):
+    if in_reset and unit in RESET_UNITS:
         return RESET_TEST
     for rule_unit, rule_class, pattern, test in TEST_RULES:
         if rule_unit is not None and rule_unit != unit:
@@ -837,8 +846,8 @@ def random_source(seed, path, size=1 << 20):
 def collect(root):
     sources = {}
     rows = []
-    for path in sorted((root / "rtl").glob("fu_*.v")):
-        if path.name in EXCLUDED_FILES:
+    for path in sorted((root / "rtl").glob(FILE_PATTERN)):
+        if path.name in EXCLUDED_FILES or path.name.startswith(EXCLUDED_PREFIXES):
             continue
         source = Source(path)
         sources[source.relative] = source
@@ -918,7 +927,7 @@ def draw(seed, count, root, candidates_path=None, taken=(), first_id=1, log=sys.
         class_count[kind] += 1
         unit_count[unit] += 1
         drawn.append({
-            "id": "m%02d" % (first_id + len(drawn)),
+            "id": "%s%02d" % (ID_PREFIX, first_id + len(drawn)),
             "file": relative,
             "line": str(number),
             "class": kind,
@@ -974,7 +983,7 @@ def main():
     for row in existing:
         if "\t" in row["old"] or "\t" in row["new"]:
             raise SystemExit("draw: tab in table text")
-    first_id = max([int(row["id"][1:]) for row in existing] + [0]) + 1
+    first_id = max([int(row["id"][len(ID_PREFIX):]) for row in existing] + [0]) + 1
     drawn = draw(arguments.seed, arguments.count, ROOT, arguments.candidates, taken=existing,
                  first_id=first_id, only_class=arguments.only_class)
     with open(arguments.output, "w") as stream:

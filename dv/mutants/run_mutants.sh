@@ -4,8 +4,13 @@
 # Run every mutant of the table against its test
 # =============================================================================
 #
-# Usage: dv/mutants/run_mutants.sh [build folder] [-j N]
-# The build folder defaults to build/ at the repository root, jobs to 4.
+# Usage: dv/mutants/run_mutants.sh [build folder] [-j N] [--table FILE]
+#        [--waivers FILE] [--proofs FOLDER] [--runner SCRIPT] [--shared-build]
+# The build folder defaults to build/ at the repository root, jobs to 4. The
+# table, waivers, proof folder (<id>.eqy files) and top-level test runner
+# default to the correlator's dv/mutants/mutants.tsv, dv/mutants/waivers.tsv,
+# dv/mutants and dv/tests/run_test.sh. Paths are relative to the repository.
+# --shared-build runs the tests on the unchanged copy in one build folder.
 # MUTANT_TIME_LIMIT sets the wall-clock limit per run in seconds (default
 # three times the test's run on the unchanged copy, at least 300 s).
 # PROOF_TIME_LIMIT sets the limit of one eqy proof (default 1800 s).
@@ -13,8 +18,11 @@
 set -u -o pipefail
 
 repository=$(cd "$(dirname "$0")/../.." && pwd)
-table=$repository/dv/mutants/mutants.tsv
-waivers=$repository/dv/mutants/waivers.tsv
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+proofs=dv/mutants
+runner=dv/tests/run_test.sh
+shared_build=""
 build=$repository/build
 jobs=4
 
@@ -28,8 +36,17 @@ while [ $# -gt 0 ]; do
       jobs=${1#-j}
       shift
       ;;
+    --table | --waivers | --proofs | --runner)
+      declare "${1#--}=${2:?$1 needs a path}"
+      shift 2
+      ;;
+    --shared-build)
+      shared_build=1
+      shift
+      ;;
     -*)
-      echo "usage: $0 [build folder] [-j N]" >&2
+      echo "usage: $0 [build folder] [-j N] [--table FILE] [--waivers FILE] [--proofs FOLDER]" \
+        "[--runner SCRIPT] [--shared-build]" >&2
       exit 2
       ;;
     *)
@@ -46,8 +63,17 @@ for tool in verilator python3 timeout; do
     exit 1
   fi
 done
+proofs_shown=${proofs%/}
+waivers_shown=$waivers
+table=$repository/$table
+waivers=$repository/$waivers
+proofs=$repository/$proofs_shown
 if [ ! -f "$table" ]; then
   echo "mutants: $table not found"
+  exit 1
+fi
+if [ ! -f "$repository/$runner" ]; then
+  echo "mutants: test runner $runner not found"
   exit 1
 fi
 
@@ -109,13 +135,13 @@ run_test() {
       ;;
     *)
       (cd "$folder" && timeout --kill-after=30 "$limit" \
-        bash dv/tests/run_test.sh "$test" "$folder/build") >"$log" 2>&1
+        bash "$runner" "$test" "$folder/build") >"$log" 2>&1
       status=$?
       if [ $status -eq 124 ] || [ $status -eq 137 ]; then
         echo time_out
       elif grep -q "error: testbench build failed\|error: testbench warnings" "$log"; then
         echo build_error
-      elif [ $status -eq 0 ] && grep -q "^PASS $test\$" "$log"; then
+      elif [ $status -eq 0 ] && grep -q "^PASS $test\(\$\|:\)" "$log"; then
         echo pass
       elif grep -q "^FAIL $test: \(simulation\|check\)" "$log"; then
         echo fail
@@ -145,15 +171,17 @@ fi
 
 # At most two waivers, each with a reason
 declare -A waived
+waiver_count=0
 waiver_error=""
 if [ -f "$waivers" ]; then
   while IFS=$'\t' read -r id reason; do
     case "$id" in ''|\#*|id) continue ;; esac
     [ -z "${reason// /}" ] && waiver_error="$waiver_error $id has no reason,"
     waived[$id]=1
+    waiver_count=$((waiver_count + 1))
   done <"$waivers"
 fi
-[ ${#waived[@]} -gt 2 ] && waiver_error="$waiver_error ${#waived[@]} waivers where two are allowed,"
+[ $waiver_count -gt 2 ] && waiver_error="$waiver_error $waiver_count waivers where two are allowed,"
 if [ -n "$waiver_error" ]; then
   echo "mutants: waivers.tsv:${waiver_error%,}"
   exit 1
@@ -182,11 +210,23 @@ for id in "${ids[@]}"; do
   fi
 done
 
+# With --shared-build the tests share one copy. The first test builds it
+# alone and the others find the build up to date. Its time, build included,
+# is added to every limit, because each mutant builds again.
+if [ -n "$shared_build" ]; then
+  rm -rf "$baseline/shared"
+  cp -a "$baseline/source" "$baseline/shared"
+fi
+
 baseline_one() {
   local test=$1 name=${1//:/_} folder start result
-  folder=$baseline/$name
-  rm -rf "$folder"
-  cp -a "$baseline/source" "$folder"
+  if [ -n "$shared_build" ]; then
+    folder=$baseline/shared
+  else
+    folder=$baseline/$name
+    rm -rf "$folder"
+    cp -a "$baseline/source" "$folder"
+  fi
   start=$(date +%s)
   result=$(run_test "$folder" "$test" 3600 "$baseline/$name.log")
   echo "$result $(($(date +%s) - start))" >"$baseline/$name.result"
@@ -195,10 +235,15 @@ baseline_one() {
 for test in "${tests[@]}"; do
   throttle
   baseline_one "$test" &
+  [ -n "$shared_build" ] && [ "$test" = "${tests[0]}" ] && wait
 done
 wait
 
 declare -A test_ok test_limit
+build_seconds=0
+if [ -n "$shared_build" ]; then
+  read -r _ build_seconds <"$baseline/${tests[0]//:/_}.result" || build_seconds=0
+fi
 for test in "${tests[@]}"; do
   name=${test//:/_}
   read -r result seconds <"$baseline/$name.result" || result=error
@@ -207,6 +252,7 @@ for test in "${tests[@]}"; do
   else
     echo "mutants: baseline $test $result, see $baseline/$name.log"
   fi
+  [ "$test" != "${tests[0]}" ] && seconds=$((${seconds:-0} + build_seconds))
   limit=$((3 * ${seconds:-0}))
   [ $limit -lt 300 ] && limit=300
   test_limit[$test]=${MUTANT_TIME_LIMIT:-$limit}
@@ -255,7 +301,7 @@ prove_mutant() {
   mkdir -p "$folder/gold" "$folder/gate"
   cp -a "$baseline/source/rtl" "$folder/gold/"
   cp -a "$work/$id/source/rtl" "$folder/gate/"
-  cp "$repository/dv/mutants/$id.eqy" "$folder/"
+  cp "$proofs/$id.eqy" "$folder/"
   (cd "$folder" && timeout --kill-after=30 "${PROOF_TIME_LIMIT:-1800}" eqy -f -j 2 "$id.eqy") \
     >"$work/$id/eqy.log" 2>&1
   status=$?
@@ -286,7 +332,7 @@ mutant_one() {
     esac
   fi
   rm -f "$folder/proof"
-  if [ "$result" = survived ] && [ -f "$repository/dv/mutants/$id.eqy" ]; then
+  if [ "$result" = survived ] && [ -f "$proofs/$id.eqy" ]; then
     proof=$(prove_mutant "$id")
     echo "$proof" >"$folder/proof"
   fi
@@ -318,9 +364,9 @@ for id in "${ids[@]}"; do
       proof=none
       [ -f "$work/$id/proof" ] && read -r proof <"$work/$id/proof"
       if [ "$proof" = proved ]; then
-        echo "mutants: $id survived, proved equivalent by dv/mutants/$id.eqy"
+        echo "mutants: $id survived, proved equivalent by $proofs_shown/$id.eqy"
       elif [ -n "${waived[$id]:-}" ]; then
-        echo "mutants: $id survived, waived in dv/mutants/waivers.tsv"
+        echo "mutants: $id survived, waived in $waivers_shown"
         [ "$proof" != none ] && echo "mutants: $id proof ${proof//_/ }, see $work/$id/eqy.log"
       else
         [ "$proof" != none ] && echo "mutants: $id proof ${proof//_/ }, see $work/$id/eqy.log"
