@@ -1,0 +1,151 @@
+# =============================================================================
+# recipes_regs.py
+# Scenario builder of the register header test
+# =============================================================================
+
+import pathlib
+import subprocess
+import sys
+import tempfile
+
+from gen_vtx_cases import LATENCY, LINK_TRACKS, RELEASE_EDGES, RESET_CYCLES, TRACK_LINKS, bin_z0, track
+from recipes_vtx import empty_links, random_event_links
+
+HERE = pathlib.Path(__file__).resolve().parent
+REPOSITORY = HERE.parent.parent
+SOURCE = HERE / "regs_header.c"
+INCLUDE = REPOSITORY / "sw"
+
+sys.path.insert(0, str(HERE / "model"))
+
+
+# -----------------------------------------------------------------------------
+# Header program
+# -----------------------------------------------------------------------------
+def header_program(include=None):
+    """Builds and runs regs_header.c against the header in include; returns its lines."""
+    include = pathlib.Path(include or INCLUDE)
+    with tempfile.TemporaryDirectory() as folder:
+        program = pathlib.Path(folder) / "regs_header"
+        build = subprocess.run(["gcc", "-O2", "-std=c99", "-Wall", "-Wextra", "-Werror", "-I%s" % include,
+                                str(SOURCE), "-o", str(program)], capture_output=True, text=True)
+        if build.returncode != 0:
+            raise SystemExit("error: regs_header.c does not build:\n" + build.stderr)
+        run = subprocess.run([str(program)], capture_output=True, text=True)
+        if run.returncode != 0:
+            raise SystemExit("error: regs_header failed:\n" + run.stderr)
+    lines = [line.split() for line in run.stdout.splitlines() if line.strip()]
+    if not lines:
+        raise SystemExit("error: regs_header printed no transfers")
+    return lines
+
+
+# -----------------------------------------------------------------------------
+# Events
+# -----------------------------------------------------------------------------
+def error_events(s, event_id, bins, pts):
+    """The event block that an EVENTS line asks for; returns the last close."""
+    rng = s.rng
+    s.next_id = (event_id - 3) & 0xFFFF
+
+    # capacity, range, a replaced header and a saturated bin
+    links = random_event_links(s, occupancy=4, quality=15)
+    victims = rng.sample(range(TRACK_LINKS), 4)
+    links[victims[0]] = [track(rng.randint(10, 300), rng.randint(-400, 400), rng=rng)
+                         for _ in range(LINK_TRACKS + 2)]
+    links[victims[1]].append(track(5, 0, reserved=1 << rng.randrange(13), rng=rng))
+    links[victims[3]] = [track(65535, bin_z0(rng.randint(10, 240), rng, offset=1))] * 3
+    extra = {victims[2]: s.frame(s.next_id, [], last=False)}
+    s.event(links, extra=extra)
+
+    # an empty event, then a close discarded for spacing
+    s.event(empty_links())
+    s.event(random_event_links(s, occupancy=3, quality=15), gap=30, accepted=False)
+    s.expect_discarded = 1
+
+    # the event that the LAST registers show, with words past capacity that
+    # carry no weight and an out-of-range word
+    links = empty_links()
+    for bin_index, pt in zip(bins, pts):
+        links[rng.randrange(TRACK_LINKS)].append(track(pt, bin_z0(bin_index, rng), 15, rng=rng))
+    spare = rng.choice([link for link in range(TRACK_LINKS) if not links[link]])
+    links[spare] = [track(1, rng.randint(-400, 400), rng=rng) for _ in range(LINK_TRACKS + 2)]
+    links[rng.randrange(TRACK_LINKS)].append(track(7, 0, reserved=1, rng=rng))
+    _, close = s.event(links, event_id=event_id)
+    return close
+
+
+# -----------------------------------------------------------------------------
+# Model replay
+# -----------------------------------------------------------------------------
+def check_with_model(s, expectations):
+    """Replays the scenario on the model and compares each header expectation.
+
+    The simulation then compares the RTL with the model on the same
+    transfers, so a header value that the model does not return fails here.
+    """
+    from fu_vtx_model import VtxModel
+
+    model = VtxModel()
+    words = {}
+    for link, beats in s.beats.items():
+        for cycle, data, last in beats:
+            words.setdefault(cycle, {})[link] = (data, last)
+    transfers = {cycle: (kind == "W", address, data, strobes) for cycle, kind, address, data, strobes in s.apb}
+    end = max(max(transfers), s.last_close + LATENCY + 8) + 2
+    mismatches = []
+    for cycle in range(end):
+        rst_n = 0 if cycle < RESET_CYCLES else 1
+        apb = transfers.get(cycle)
+        _, _, expect = model.step(cycle, rst_n, words.get(cycle, {}), apb)
+        if cycle not in expectations:
+            continue
+        text, error, data = expectations[cycle]
+        if expect is None:
+            mismatches.append("cycle %d: %s: the transfer cannot complete" % (cycle, text))
+            continue
+        seen_data = 0 if expect.error or expect.write else expect.data
+        if expect.error != error or (data is not None and seen_data != data):
+            mismatches.append("cycle %d: %s: the datasheet gives %s" % (
+                cycle, text, "PSLVERR" if expect.error else "%08x" % seen_data if not expect.write else "OKAY"))
+    if mismatches:
+        raise SystemExit("error: the register header disagrees with the datasheet model\n"
+                         + "\n".join(mismatches[:40]) + ("\n... %d more" % (len(mismatches) - 40)
+                                                          if len(mismatches) > 40 else ""))
+
+
+# -----------------------------------------------------------------------------
+# Recipe
+# -----------------------------------------------------------------------------
+def recipe_regs_header(s):
+    """The transfers of regs_header.c two cycles apart from the first cycle after reset."""
+    s.apb_cursor = RESET_CYCLES + RELEASE_EDGES + 2
+    expectations = {}
+    for tokens in header_program():
+        text = " ".join(tokens)
+        kind = tokens[0]
+        if kind == "EVENTS":
+            event_id, bin0, pt0, bin1, pt1 = int(tokens[1], 16), *map(int, tokens[2:])
+            s.last_close = s.apb_cursor
+            close = error_events(s, event_id, (bin0, bin1), (pt0, pt1))
+            s.apb_cursor = close + LATENCY + 6
+        elif kind == "W" and len(tokens) in (4, 5):
+            error = len(tokens) == 5
+            if error and tokens[4] != "ERR":
+                raise SystemExit("error: regs_header line not understood: %s" % text)
+            cycle = s.write_next(int(tokens[1], 16), int(tokens[2], 16), int(tokens[3], 16))
+            expectations[cycle] = (text, int(error), None)
+        elif kind == "R" and len(tokens) == 3:
+            cycle = s.read_next(int(tokens[1], 16))
+            error = tokens[2] == "ERR"
+            expectations[cycle] = (text, int(error), None if error else int(tokens[2], 16))
+        else:
+            raise SystemExit("error: regs_header line not understood: %s" % text)
+    if s.last_close is None:
+        raise SystemExit("error: regs_header asked for no events")
+    check_with_model(s, expectations)
+
+
+RECIPES = {
+    "regs_header": recipe_regs_header,
+}
