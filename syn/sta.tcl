@@ -7,6 +7,7 @@ set out     $::env(FU_SYNTH_OUT)
 set sdc     $::env(FU_SYNTH_SDC)
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set report  $out/timing.txt
+set target  [expr {[info exists ::env(FU_SYNTH_TARGET)] ? $::env(FU_SYNTH_TARGET) : "synth"}]
 
 # Standard cells first, so the SDC takes their picosecond unit
 foreach lib [list \
@@ -37,7 +38,7 @@ if {[llength $reset_pins] > 0} {
 }
 
 set handle [open $report w]
-puts $handle "# Timing of $top at the ASAP7 RVT slow corner (make synth)"
+puts $handle "# Timing of $top at the ASAP7 RVT slow corner (make $target)"
 puts $handle "# Synthesized netlist, ideal clock, no wire load, recovery and removal not checked,"
 puts $handle "# paths from the reset synchronizer output ([llength $reset_pins] found) not checked"
 puts $handle [format "worst_setup_slack_ps %.1f" [worst_slack -max]]

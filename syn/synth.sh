@@ -13,8 +13,12 @@ out=${1:-${FU_SYNTH_OUT:-$root/build/synth}}
 mkdir -p "$out"
 FU_SYNTH_OUT=$(cd "$out" && pwd)
 export FU_SYNTH_OUT
-export FU_SYNTH_SDC=${FU_SYNTH_SDC:-$root/syn/fu_top.sdc}
+export FU_SYNTH_SDC=${FU_SYNTH_SDC:-$root/syn/$FU_SYNTH_TOP.sdc}
 export FU_SYNTH_PERIOD=${FU_SYNTH_PERIOD:-2353}
+# Targets of the top level and the make target that reports them
+export FU_SYNTH_CELL_LIMIT=${FU_SYNTH_CELL_LIMIT:-120000}
+export FU_SYNTH_FLOP_LIMIT=${FU_SYNTH_FLOP_LIMIT:-25000}
+export FU_SYNTH_TARGET=${FU_SYNTH_TARGET:-synth}
 export FU_SYNTH_SLANG_ARGS=${FU_SYNTH_SLANG_ARGS:-}
 export FU_SYNTH_FLATTEN=${FU_SYNTH_FLATTEN:-0}
 
@@ -60,6 +64,7 @@ judge=()
 [ "$FU_SYNTH_FLATTEN" = 1 ] || judge=(--informational)
 python3 "$root/syn/synth_report.py" --stat "$FU_SYNTH_OUT/stat.json" --top "$FU_SYNTH_TOP" \
   --seq-lib "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "${macros[@]}" \
+  --cell-limit "$FU_SYNTH_CELL_LIMIT" --flop-limit "$FU_SYNTH_FLOP_LIMIT" --target "$FU_SYNTH_TARGET" \
   --out "$FU_SYNTH_OUT/report.txt" "${judge[@]}" >/dev/null || report_status=$?
 [ -s "$FU_SYNTH_OUT/report.txt" ] || fail "no report written"
 

@@ -39,6 +39,9 @@ def main():
     parser.add_argument("--seq-lib", required=True)
     parser.add_argument("--macro", action="append", default=[])
     parser.add_argument("--out", required=True)
+    parser.add_argument("--cell-limit", type=int, default=CELL_LIMIT)
+    parser.add_argument("--flop-limit", type=int, default=FLIP_FLOP_LIMIT)
+    parser.add_argument("--target", default="synth", help="make target named in the report")
     parser.add_argument("--informational", action="store_true",
                         help="report the limits without judging them (run with unit boundaries kept)")
     arguments = parser.parse_args()
@@ -88,17 +91,30 @@ def main():
                 macro_types(cell_type, factor * number, found)
         return found
 
-    # Elaboration names a unit module after its instance path (fu_in$fu_top.u_in)
-    rows = []
-    for child, number in sorted(children[arguments.top].items()):
+    def scaled(counts, number):
+        return {key: number * value for key, value in counts.items()}
+
+    def natural(name):
+        return [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", name)]
+
+    # Elaboration names a unit module after its instance path (fu_in$fu_top.u_in,
+    # fu_vtx_hist$fu_vtx_top.g_hist[3].u_hist), so each instance has a row.
+    rows, by_module = [], {}
+    for child, number in sorted(children[arguments.top].items(), key=lambda item: natural(item[0])):
         module, _, path = child.partition("$")
-        instance = path.rsplit(".", 1)[-1] if path else "-"
-        rows.append((module, instance, number, total(child)))
+        instance = path.split(".", 1)[-1] if path else "-"
+        counts = scaled(total(child), number)
+        rows.append((module, instance, number, counts))
+        by_module.setdefault(module, []).append((number, counts))
+    for module, entries in sorted(by_module.items()):
+        if len(entries) > 1:
+            summed = {key: sum(counts[key] for _, counts in entries) for key in entries[0][1]}
+            rows.append((module, "all", sum(number for number, _ in entries), summed))
     rows.append(("(top level)", "-", 1, own[arguments.top]))
     design = total(arguments.top)
 
     lines = [
-        "# Synthesis of %s on ASAP7 RVT, slow corner (make synth)" % arguments.top,
+        "# Synthesis of %s on ASAP7 RVT, slow corner (make %s)" % (arguments.top, arguments.target),
         "# Cells are standard cells, macros excluded. Flip-flops are counted in the cells.",
         "",
         "%-20s %-20s %9s %9s %11s %8s %7s" % (
@@ -106,8 +122,8 @@ def main():
     ]
     for module, instance, number, counts in rows:
         lines.append("%-20s %-20s %9d %9d %11d %8d %7d" % (
-            module, instance, number, number * counts["cells"], number * counts["flip_flops"],
-            number * counts["latches"], number * counts["macros"]))
+            module, instance, number, counts["cells"], counts["flip_flops"], counts["latches"],
+            counts["macros"]))
     lines.append("%-20s %-20s %9s %9d %11d %8d %7d" % (
         "total", "-", "-", design["cells"], design["flip_flops"], design["latches"],
         design["macros"]))
@@ -115,7 +131,8 @@ def main():
     for name, number in sorted(macro_types(arguments.top, 1, {}).items()):
         lines.append("%-41s %9d" % (name, number))
 
-    checks = [("cells", design["cells"], CELL_LIMIT), ("flip_flops", design["flip_flops"], FLIP_FLOP_LIMIT)]
+    checks = [("cells", design["cells"], arguments.cell_limit),
+              ("flip_flops", design["flip_flops"], arguments.flop_limit)]
     lines += ["", "%-16s %9s %2s %9s %s" % ("check", "value", "", "limit", "result")]
     failed = False
     for name, value, limit in checks:

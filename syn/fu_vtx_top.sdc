@@ -1,0 +1,32 @@
+# =============================================================================
+# fu_vtx_top.sdc
+# Clock and port constraints of the vertex finder
+# =============================================================================
+# Times are in picoseconds, the unit of the ASAP7 libraries.
+
+set clock_period         2353
+set input_delay_maximum  [expr {0.25 * $clock_period}]
+set input_delay_minimum  [expr {0.05 * $clock_period}]
+set output_delay_maximum [expr {0.25 * $clock_period}]
+set output_delay_minimum [expr {0.05 * $clock_period}]
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -max $input_delay_maximum -clock clk $data_inputs
+set_input_delay -min $input_delay_minimum -clock clk $data_inputs
+set_output_delay -max $output_delay_maximum -clock clk [all_outputs]
+set_output_delay -min $output_delay_minimum -clock clk [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.898 [all_outputs]
+
+# rst_n enters only the reset synchronizer, whose first flop may go
+# metastable on release by design.
+set_false_path -from [get_ports rst_n]
