@@ -10,15 +10,41 @@ INCLUDE    := rtl/include
 TOP        := fu_top
 REDUCED    := -GTRACKS=8 -GHADRONIC=6 -GEM=4 -GMUONS=2
 PNR_UNITS  ?= fu_csr fu_out fu_pv fu_esum fu_in fu_sort fu_link
+VTX_LIST   := rtl/fu_vtx.f
+VTX_TOP    := fu_vtx_top
+HALF_JOBS  := $(shell cores=$$(nproc); echo $$(( cores > 1 ? cores / 2 : 1 )))
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top accuracy accuracy-model throughput coverage formal mutants synth pnr gate clean
+.PHONY: all check check-correlator check-vtx clean
+.PHONY: lint lint-correlator lint-verilator lint-slang elab elab-correlator test test-correlator test-model
+.PHONY: test-unit test-top accuracy accuracy-model throughput coverage coverage-correlator formal
+.PHONY: formal-correlator mutants mutants-correlator synth pnr gate
+.PHONY: vtx-lint vtx-elab vtx-test vtx-test-model vtx-test-unit vtx-test-top vtx-two-modes vtx-accuracy
+.PHONY: vtx-accuracy-model vtx-throughput vtx-coverage vtx-formal vtx-mutants vtx-synth vtx-pnr
 
 all: lint elab test
 
 # -----------------------------------------------------------------------------
+# Continuous integration
+# -----------------------------------------------------------------------------
+# The correlator and the vertex finder run side by side, each with half the
+# cores, and each block's steps run in order.
+CHECK_STEPS := lint elab test coverage formal mutants
+
+check:
+	$(MAKE) -j2 --output-sync=recurse JOBS=$(HALF_JOBS) check-correlator check-vtx
+
+check-correlator:
+	$(MAKE) -j1 $(addsuffix -correlator,$(CHECK_STEPS))
+
+check-vtx:
+	$(MAKE) -j1 $(addprefix vtx-,$(CHECK_STEPS))
+
+# -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: lint-verilator lint-slang
+lint: lint-correlator vtx-lint
+
+lint-correlator: lint-verilator lint-slang
 
 lint-verilator:
 	verilator --lint-only -Wall -I$(INCLUDE) -f $(RTL_LIST) --top-module $(TOP)
@@ -36,14 +62,18 @@ lint-slang:
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
-elab:
+elab: elab-correlator vtx-elab
+
+elab-correlator:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-test: test-model test-unit test-top accuracy throughput
+test: test-correlator vtx-test
+
+test-correlator: test-model test-unit test-top accuracy throughput
 
 test-model:
 	python3 -m unittest discover -s dv/model -p 'test_*.py'
@@ -63,13 +93,19 @@ accuracy-model:
 throughput:
 	bash dv/throughput/run_throughput.sh $(BUILD)
 
-coverage:
+coverage: coverage-correlator vtx-coverage
+
+coverage-correlator:
 	bash dv/coverage/run_coverage.sh $(BUILD)
 
-formal:
+formal: formal-correlator vtx-formal
+
+formal-correlator:
 	bash dv/formal/run_formal.sh $(BUILD)/formal
 
-mutants:
+mutants: mutants-correlator vtx-mutants
+
+mutants-correlator:
 	bash dv/mutants/run_mutants.sh $(BUILD) -j $(JOBS)
 
 # -----------------------------------------------------------------------------
@@ -90,6 +126,59 @@ pnr:
 
 gate:
 	bash dv/gate/run_gate.sh $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Vertex finder
+# -----------------------------------------------------------------------------
+vtx-lint:
+	verilator --lint-only -Wall -I$(INCLUDE) -f $(VTX_LIST) --top-module $(VTX_TOP)
+	slang --std 1364-2005 --allow-use-before-declare -I $(INCLUDE) -f $(VTX_LIST) --top $(VTX_TOP)
+
+vtx-elab:
+	mkdir -p $(BUILD)/vtx_elab
+	yosys -q -l $(BUILD)/vtx_elab/elab.log -s syn/vtx_elab.ys
+
+vtx-test: vtx-test-model vtx-test-unit vtx-test-top vtx-two-modes vtx-accuracy vtx-throughput
+
+vtx-test-model:
+	python3 -m unittest discover -s dv/vtx/model -p 'test_*.py'
+
+vtx-test-unit:
+	bash dv/vtx/unit/run_hist_tb.sh $(BUILD)/vtx_unit
+
+vtx-test-top:
+	bash dv/vtx/run_suite.sh $(JOBS) $(BUILD)/vtx_tb
+
+vtx-two-modes:
+	bash dv/vtx/run_two_modes.sh $(BUILD)/vtx_two_modes
+
+vtx-accuracy:
+	VTX_JOBS=$(JOBS) bash dv/vtx/accuracy/run_accuracy.sh $(BUILD)/vtx_accuracy
+
+vtx-accuracy-model:
+	VTX_JOBS=$(JOBS) bash dv/vtx/accuracy/run_accuracy.sh --model-only $(BUILD)/vtx_accuracy
+
+vtx-throughput:
+	VTX_JOBS=$(JOBS) bash dv/vtx/throughput/run_throughput.sh $(BUILD)/vtx_throughput
+
+vtx-coverage:
+	bash dv/vtx/coverage/run_coverage.sh $(JOBS) $(BUILD)/vtx_coverage
+
+vtx-formal:
+	FORMAL_JOBS=$(JOBS) bash dv/vtx/formal/run_formal.sh $(BUILD)/vtx_formal
+
+vtx-mutants:
+	bash dv/vtx/mutants/run_vtx_mutants.sh $(BUILD)/vtx_mutants -j $(JOBS)
+
+VTX_SYNTH := FU_SYNTH_TOP=$(VTX_TOP) FU_SYNTH_FILELIST=$(VTX_LIST) FU_SYNTH_CELL_LIMIT=45000 \
+             FU_SYNTH_FLOP_LIMIT=10000 FU_SYNTH_TARGET=vtx-synth
+
+vtx-synth:
+	$(VTX_SYNTH) bash syn/synth.sh $(BUILD)/vtx_synth/hierarchical
+	$(VTX_SYNTH) FU_SYNTH_FLATTEN=1 bash syn/synth.sh $(BUILD)/vtx_synth/flat
+
+vtx-pnr:
+	FU_PNR_CONFIG=syn/orfs/vtx_config.mk bash syn/orfs/run_pnr.sh $(BUILD)/vtx_pnr
 
 clean:
 	rm -rf $(BUILD)
