@@ -7,6 +7,7 @@
 # Usage: syn/orfs/run_pnr.sh [--check] [work folder]
 # --check reads the reports of a finished run without running the flow.
 # FU_PNR_UNIT=<unit> lays out that unit alone instead of the reduced fu_top.
+# FU_PNR_CONFIG names another configuration, such as syn/orfs/vtx_config.mk.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -26,7 +27,9 @@ fail() {
 
 [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] ||
   fail "OpenROAD-flow-scripts not found, FLOW_HOME is '${FLOW_HOME:-}'"
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/orfs/config.mk" WORK_HOME="$work")
+config=$root/${FU_PNR_CONFIG:-syn/orfs/config.mk}
+[ -f "$config" ] || fail "layout configuration $config not found"
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work")
 
 # -----------------------------------------------------------------------------
 # Flow

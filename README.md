@@ -36,8 +36,10 @@ Every unit runs a fixed program per event, whatever the occupancy, and hands the
 The test command, as CI runs it, is
 
 ```
-make lint elab test coverage formal mutants
+make check
 ```
+
+It runs ``make lint elab test coverage formal mutants`` for the correlator and for the vertex finder side by side, each with half the cores.
 
 It needs Verilator 5, Yosys with read_slang and eqy, SymbiYosys, slang, Python 3 with NumPy, and gcc on the path. The targets are listed below.
 
