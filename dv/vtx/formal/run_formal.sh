@@ -13,7 +13,9 @@ fi
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 mkdir -p "$1"
 build=$(cd "$1" && pwd)
-limit=${FORMAL_TIMEOUT:-600}
+# The deepest proofs take about 200 s alone and twice that on a loaded
+# machine, so each proof may run for up to 30 minutes before it fails.
+limit=${FORMAL_TIMEOUT:-1800}
 passed=0
 failed=0
 

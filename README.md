@@ -1,8 +1,17 @@
 # Fusilier-PF
 
-Fusilier-PF is a fixed-latency particle-flow and PUPPI pile-up correlator for one detector region of a trigger ASIC. It takes tracks, hadronic clusters, EM clusters, muons and a vertex word on five valid-only AXI4-Stream links, and emits up to 32 PUPPI-weighted candidates per event, sorted by pT, on one AXI4-Stream output. It accepts an event every 63 cycles at 425 MHz and emits each one 296 cycles after its last input word. The RTL is Verilog-2005 and the testbench is SystemVerilog run in Verilator.
+Fusilier-PF is a set of fixed-latency trigger blocks for a collider trigger ASIC, in Verilog-2005 RTL with SystemVerilog testbenches run in Verilator. Each block is a separate top level that builds and tests alone.
 
-## Block diagram
+| Block | Top level | Status |
+|---|---|---|
+| Particle-flow and PUPPI correlator | fu_top | Release 1.0 |
+| Vertex finder | fu_vtx_top | Complete, with the misses of the known-issues list |
+
+The correlator works on one detector region. It takes tracks, hadronic clusters, EM clusters, muons and a vertex word on five valid-only AXI4-Stream links, and emits up to 32 PUPPI-weighted candidates per event, sorted by pT, on one AXI4-Stream output. It accepts an event every 63 cycles at 425 MHz and emits each one 296 cycles after its last input word.
+
+The vertex finder takes the tracks of the whole detector on 18 valid-only track links, fills a pT-weighted histogram of track z0, and reports the two strongest vertices of every event with their centroids. Each event's result leaves on three output links as a two-word frame in the layout of the correlator's vertex link, and each link carries its own mode field, so one vertex finder feeds correlators of different modes. It accepts an event every 63 cycles and emits each one 84 cycles after its last input word. It shares only the RAM and reset wrappers with the correlator.
+
+## Correlator block diagram
 
 ```
             +-------+     +---------+     +---------+     +----------+     +---------+     +--------+
@@ -22,14 +31,36 @@ Fusilier-PF is a fixed-latency particle-flow and PUPPI pile-up correlator for on
 
 Every unit runs a fixed program per event, whatever the occupancy, and hands the event on at a fixed offset. The only flow control is at the output port. doc/microarchitecture.rst gives the schedule and the stores.
 
+## Vertex finder block diagram
+
+```
+ track[0] --->+-----------+    +-------------+
+ track[1] --->|           |--->| fu_vtx_hist |--+
+    ...       | fu_vtx_in |    | one a link, |  |  +--------------+  +-------------+  +-----------------+  +------------+
+ track[17] -->|           |--->| two banks   |--+->| fu_vtx_merge |->| fu_vtx_peak |->| fu_vtx_centroid |->| fu_vtx_out |--> vertex[0..2]
+              +-----------+    +-------------+     +--------------+  +-------------+  +-----------------+  +------------+
+                  ^  close, bank flip, descriptor                                                                 |
+ apb <---->+------------+  active configuration                                                                   |
+           | fu_vtx_csr |<---------------------------------------------------------------------------- event done
+           +------------+--> irq
+```
+
+Each link fills its own partial histogram, two banks of 52 words of five 12-bit bins in register-file macros, with one read-modify-write per cycle and forwarding. The merge reads the 18 banks of an accepted event in lockstep and adds them in five pipelined adder trees, and the peak search and centroids follow at fixed offsets. doc/vtx_microarchitecture.rst gives the schedule, the internal interfaces and each unit's stages.
+
 ## Documents
 
 | Document | Contents |
 |---|---|
-| doc/interface.rst | Ports, framing, word formats, arithmetic, registers, errors and reset |
-| doc/microarchitecture.rst | Units, schedule, internal interfaces and stores |
-| doc/design_review.rst | Review findings, fixes and the tests that cover them |
-| sw/fu_regs.h | Register header for software |
+| doc/interface.rst | Correlator datasheet: ports, framing, word formats, arithmetic, registers, errors and reset |
+| doc/microarchitecture.rst | Correlator units, schedule, internal interfaces and stores |
+| doc/formal.rst | Correlator proofs, their harnesses, depths and results |
+| doc/test_plan.rst | Correlator tests, coverage and cover points |
+| doc/vtx_interface.rst | Vertex finder datasheet: ports, framing, histogram, vertex search, centroid, configuration, registers, errors and reset |
+| doc/vtx_microarchitecture.rst | Vertex finder units, schedule, internal interfaces and registers |
+| doc/vtx_formal.rst | Vertex finder proofs, their harnesses, depths and results |
+| doc/vtx_test_plan.rst | Vertex finder tests, coverage and cover points |
+| doc/design_review.rst | Review findings of both plans, fixes and the tests that cover them |
+| sw/fu_regs.h, sw/fu_vtx_regs.h | Register headers for software |
 
 ## Running
 
@@ -39,37 +70,54 @@ The test command, as CI runs it, is
 make check
 ```
 
-It runs ``make lint elab test coverage formal mutants`` for the correlator and for the vertex finder side by side, each with half the cores.
-
-It needs Verilator 5, Yosys with read_slang and eqy, SymbiYosys, slang, Python 3 with NumPy, and gcc on the path. The targets are listed below.
+It runs ``make lint elab test coverage formal mutants`` for the correlator and for the vertex finder side by side, each with half the cores. It needs Verilator 5, Yosys with read_slang and eqy, SymbiYosys with yices and bitwuzla, slang, Python 3 with NumPy, and gcc on the path. The targets are listed below. The combined targets (lint, elab, test, coverage, formal, mutants) run both blocks, and the vtx- targets run the vertex finder alone.
 
 | Target | What it runs |
 |---|---|
-| lint | Verilator -Wall and slang on the full-size and the reduced build |
-| elab | Yosys read_slang, checks for latches, loops, undriven and multiply driven nets |
-| test | Model self-tests, unit testbenches, the top-level suite, the accuracy run and the throughput run |
-| test-top | The top-level suite of dv/tests/tests.list against the bit-exact model |
+| lint | Verilator -Wall and slang on the correlator's full-size and reduced builds and on the vertex finder |
+| elab | Yosys read_slang on both tops, checks for latches, loops, undriven and multiply driven nets |
+| test | Both blocks' model self-tests, unit testbenches, top-level suites, accuracy and throughput runs, and the vertex finder's two-mode test |
+| test-top | The correlator suite of dv/tests/tests.list against its bit-exact model |
 | accuracy | PUPPI weights of the RTL against the NumPy float model on pile-up samples |
-| throughput | 10,000 back-to-back events, every one compared with the model, latency measured |
-| coverage | Line and branch coverage of the RTL over the suite, and the test plan's cover points |
-| formal | SymbiYosys proofs at small sizes, listed in doc/formal.rst |
-| mutants | The 30 deliberate one-line RTL bugs of dv/mutants/mutants.tsv, each run against its test |
-| synth | Yosys synthesis for ASAP7 with RAM macros, and slow-corner timing with OpenSTA |
-| pnr | The OpenROAD flow on the reduced build, then its routing, router DRC and two-corner slack checks (not run in CI) |
-| gate | The layout netlist of the reduced build in one top-level test against the model, and its control outputs through reset from X in Icarus (not run in CI) |
+| throughput | 10,000 back-to-back correlator events, every one compared with the model, latency measured |
+| coverage | Line and branch coverage of both blocks' RTL over their suites, and the test plans' cover points |
+| formal | SymbiYosys proofs of both blocks at small sizes, listed in doc/formal.rst and doc/vtx_formal.rst |
+| mutants | The deliberate one-line RTL bugs of dv/mutants/mutants.tsv and dv/vtx/mutants/mutants.tsv, each run against its test |
+| vtx-test-top | The vertex finder suite of dv/vtx/tests.list against its bit-exact model |
+| vtx-test-unit | The fu_vtx_hist unit testbench with flop RAMs and with the macro models |
+| vtx-two-modes | Two output links in two modes feeding two correlators, each checked by its own model |
+| vtx-accuracy | Vertex centroids of the RTL against the NumPy float model on pile-up samples |
+| vtx-throughput | 10,000 generated vertex finder events at one close every 63 cycles, every one compared with the model, latency measured |
+| synth, vtx-synth | Yosys synthesis for ASAP7 with RAM macros, and slow-corner timing with OpenSTA (not run in CI) |
+| pnr | The layout flow's synthesis of the reduced fu_top, then the correlator units one by one with routing, router DRC and two-corner slack checks (not run in CI) |
+| vtx-pnr | The vertex finder's reduced build through the layout flow with the same checks (not run in CI) |
+| gate | The correlator's reduced netlist in one top-level test against the model, and its control outputs through reset from X in Icarus (not run in CI) |
 
 ## Features that work
+
+Correlator, release 1.0:
 
 * Barrel, endcap and forward modes, and header-only mode 3, switched per event at the full rate.
 * Input framing with the header marker, range and span checks, phi wrap, overlap tagging, the pending-frame close rule and every input error of the error table.
 * Linking with 20 dR² lanes in two passes, muon arbitration, saturating cluster sums, calibration by gain table, neutral truncation by rank, vertex association by eta band.
 * PUPPI weights from 16 pair units with a reciprocal table, a 24-bit saturating sum, a log2 table and a per-mode logistic table indexed to the nearest step.
 * Sorting and merge-truncate to 32 candidates, end-aligned output at a fixed latency, the SLACK drop rule and OUTPUT_STALL.
-* APB registers with registered read data, two configuration banks, bank swap at an event boundary, busy tracking, sticky status, interrupt and counters, and a C register header.
+* APB registers with registered read data, two configuration banks, bank swap at an event boundary, busy tracking, sticky status with the exact edge of every change, interrupt and counters, and a C register header.
+
+Vertex finder:
+
+* Framing of 18 track links with the correlator's rules, the newest pending ID by a fixed tree, range and capacity checks, track selection by quality and pT, weights capped by PT_CAP.
+* Per-link two-bank partial histograms in fakeregfile_64x64 macros with forwarding, touched bits and saturation, a bank flip at every accepted close, and a header clear that cancels its own bank's writes in flight.
+* Lockstep merge of the 18 partial histograms, window sums for W of 1 to 4, the peak rule with neighbours at distances 1 to W, a running top two with ties to the lower position.
+* Centroids by a generated reciprocal table and a multiply, bit-exact to the datasheet's integer rule.
+* Vertex frames on three output links at a fixed latency of 84 cycles, each link with its own mode, accepted by the correlator's vertex link unchanged.
+* APB registers with staged configuration and COMMIT at an accepted close or while idle, status, sticky bits with interrupt enables, event and discard counters, the last event's vertices, and a C register header.
 
 ## Measured results
 
 Each figure below names the make target that measured it.
+
+Correlator:
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
@@ -82,23 +130,56 @@ Each figure below names the make target that measured it.
 | Worst setup slack at 425 MHz, slow corner, before layout | +387.6 ps | 0 or more | synth |
 | RAM macros | 23 fakeregfile_128x64, 7 fakeregfile_64x64, 3 fakeregfile_32x46 | | synth |
 | Cells of the reduced fu_top in the layout flow's synthesis, macros excluded | 99,746, of which 11,035 flip-flops, and 32 macros | not judged | pnr |
+| Layout of fu_csr alone at full size, 14,261 cells after layout and 18 macros | all 15,324 signal nets routed, 0 router DRC violations | every net routed, no violation | pnr |
+| Slack of the fu_csr layout at 425 MHz, slow (WC) and fast (BC) corners | setup +298.6 ps WC and +763.8 ps BC, hold +58.1 ps WC and +38.5 ps BC | 0 or more | pnr |
 | Line and branch coverage of the RTL, exclusions with reasons | 100.0% of lines, 100.0% of branches, all 81 cover points hit | 90% | coverage |
 | Formal proofs and covers | 14 of 14 pass: 8 proofs unbounded or by induction, 3 bounded (depths 28, 70 and 120), 3 cover runs | | formal |
-| Mutants | 28 killed, 1 proved equivalent by eqy, 1 waived with its reason | every mutant killed or proved equivalent, at most two waived | mutants |
+| Mutants | 28 killed, 1 proved equivalent by eqy (m22), 1 waived with its reason (m16), 0 not run, in 35 min 27 s at JOBS=8 on a shared machine | every mutant killed or proved equivalent, at most two waived | mutants |
 
-The full size is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here. The reduced build of ``syn/orfs/config.mk`` (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) still synthesizes to 99,778 cells with 32 macros in the layout flow, because the 16 PUPPI pair units, the 20 link lanes and the sorter do not shrink with the object counts, and PAIR_UNITS below 16 breaks the fixed schedule. ``make pnr`` therefore runs the layout flow's synthesis of the reduced fu_top, which gives the netlist for ``make gate``, and lays out the units one by one at full size from the same ``config.mk`` and SDC, with ``FU_PNR_UNIT`` naming the unit. A unit's ``rst_n`` is its synchronized reset and is timed like any other input. fu_puppi, with 55,081 cells alone, is past the limit and has no layout.
+Vertex finder:
 
-The cell total that is judged comes from the flattened synthesis, which optimizes across unit boundaries as the layout flow does. The run that keeps unit boundaries gives the per-unit split and the timing. Its timing uses an ideal clock and no wire load, and leaves out the unbuffered reset net.
+| Figure | Result | Target | Make target |
+|---|---|---|---|
+| Events checked bit-exact at one close every 63 cycles | 10,000 of 10,000, in 40 runs of 250 back-to-back events from reset | 10,000 | vtx-throughput |
+| Latency from last input word to last output word | 84 cycles on every event | one value, at most 100 | vtx-throughput |
+| Centroids within 1 z0 LSB of the NumPy float model | 100% of 640 vertices in 320 pile-up events, largest difference 0.507 LSB, no miss | at least 99% of vertices | vtx-accuracy |
+| Two output links in barrel and endcap mode feeding two correlators | 12 of 12 events in each correlator equal to its model, each header in its own mode, no flag | | vtx-two-modes |
+| Synthesized cells, flattened, macros excluded | 61,283 | under 45,000 | vtx-synth |
+| Flip-flops, flattened | 7,923 | under 10,000 | vtx-synth |
+| Cells with unit boundaries kept | 68,717 (18 x fu_vtx_hist 37,089, fu_vtx_in 11,661, fu_vtx_peak 7,742, fu_vtx_merge 6,184, fu_vtx_centroid 3,944) | not judged | vtx-synth |
+| Worst setup slack at 425 MHz, slow corner, before layout | +384.1 ps | 0 or more | vtx-synth |
+| RAM macros | 36 fakeregfile_64x64 | | vtx-synth |
+| Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 811 lines, 100.0% of 446 branch arms, all 53 cover points hit | 90% | vtx-coverage |
+| Formal proofs and covers | 5 of 5 pass: read-modify-write forwarding by induction, bank ownership unbounded at 2 and 5 links, 2 cover runs | | vtx-formal |
+| Mutants | 29 killed, 1 waived with its reason | every mutant killed or proved equivalent, at most two waived | vtx-mutants |
 
-The accuracy figure depends on the logistic table that software programs. The accuracy run uses a logistic of 38 index steps width at LOGISTIC_SHIFT 2. Its report also gives the integer model against the float model for other tables, from 98.7% at a width of 16 steps to 100% at widths of 28 to 50.
+The correlator's full size is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here. The reduced build of ``syn/orfs/config.mk`` (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) still synthesizes to 99,778 cells with 32 macros in the layout flow, because the 16 PUPPI pair units, the 20 link lanes and the sorter do not shrink with the object counts, and PAIR_UNITS below 16 breaks the fixed schedule. ``make pnr`` therefore runs the layout flow's synthesis of the reduced fu_top, which gives the netlist for ``make gate``, and lays out the units one by one at full size from the same ``config.mk`` and SDC, with ``FU_PNR_UNIT`` naming the unit. A unit's ``rst_n`` is its synchronized reset and is timed like any other input. fu_puppi, with 55,081 cells alone, is past the limit and has no layout. The vertex finder is past 40,000 cells too, so ``syn/orfs/vtx_config.mk`` lays out a build with 4 of the 18 track links and every other size unchanged.
+
+The cell totals that are judged come from the flattened synthesis, which optimizes across unit boundaries as the layout flow does. The run that keeps unit boundaries gives the per-unit split and the timing. Its timing uses an ideal clock and no wire load, and leaves out the unbuffered reset net.
+
+The correlator's accuracy figure depends on the logistic table that software programs. The accuracy run uses a logistic of 38 index steps width at LOGISTIC_SHIFT 2. Its report also gives the integer model against the float model for other tables, from 98.7% at a width of 16 steps to 100% at widths of 28 to 50.
 
 ## Known issues
 
-* No layout has completed. The units of ``PNR_UNITS`` are laid out one by one by ``make pnr``, and their routing, router DRC and two-corner slack are not shown yet. fu_puppi has no layout, and the paths between units are timed only by ``make synth``, before layout.
-* ``make gate`` runs on the layout flow's synthesized netlist of the reduced fu_top, because fu_top has no layout at any size. Its result is not shown yet.
-* The top-level suite runs at full size only. At the reduced size it runs in ``make gate``, on one test.
+Correlator:
+
+* The layout misses its criteria after two attempts. The first ran the reduced fu_top of ``syn/orfs/config.mk`` and was stopped at macro placement, because its 99,390 cells are past what routes in the time and memory here. The second lays out the units one by one at full size. fu_csr passes every criterion (see the results). fu_out was stopped in detailed routing when its run was ended, and fu_pv, fu_esum, fu_in, fu_sort and fu_link were not run, so their routing, router DRC and two-corner slack are not shown. fu_puppi has no layout, and the paths between units are timed only by ``make synth``, before layout.
+* ``make gate`` fails. It runs on the layout flow's synthesized netlist of the reduced fu_top, because fu_top has no layout at any size. Simulated in Verilator with the platform's cell models, that netlist differs from the model in back_to_back_full from the first event on (0 of 48 events, headers with wrong event IDs), while every one of its 2,251 APB transfers matches. The RTL with the same RAM macro models at the same size passes the test, 48 of 48 events. The cause, Verilator with the cell models or a synthesis mismatch, is not found.
+* The reset check from X in Icarus, run on the same netlist with the commands of ``dv/gate/run_gate.sh`` because the target stops at the failing test, passes: every control output is known in all 208 cycles from reset, a CONFIG_ID read completes with the right value, and the check fails with each of the five control outputs forced to X.
+* The top-level suite runs at full size only. At the reduced size it runs in ``make gate``, on one test, and no CI target runs the reduced build.
 * The synthesis timing is before layout. With wires, clock tree and reset buffering the +387.6 ps slack will shrink. The worst path runs from the APB address through the write decode to apb_pslverr, which stays combinational because writes complete with no wait state.
 * fu_puppi takes 55,081 cells with unit boundaries kept, above the plan's share of about 45,000. The total meets the target only in the flattened run.
 * Formal proofs cover fu_out framing, order and drops, fu_csr bank rules, one fu_in frame tracker, the sorter block at small key widths, the cluster track sums of fu_esum_accumulate, the fu_link minimum tree and the muon arbitration at 4 tracks. The order and drop proofs are bounded at 70 and 120 cycles, so they see at most two events. There are no proofs of fu_pv or fu_puppi, nor of the filter in fu_esum that turns link results into updates.
 * A logistic table steeper than about 20 index steps at LOGISTIC_SHIFT 2 misses the accuracy target in the model comparison (98.7% at 16 steps). Software should spread the steep part of the table over at least that many entries.
 * The reduced build keeps the full schedule. Some limits stay fixed there (32 kept neutrals, 30 forward references, EM cluster numbers from 20), and PAIR_UNITS below 16 moves puppi_done earlier.
+
+Vertex finder:
+
+* The cell target is missed after two attempts. The first synthesis gave 70,918 cells and 10,119 flip-flops flattened. The second, with the RAM wrapper's read-data hold left out of the histogram banks (READ_HOLD 0), gives 61,283 cells and 7,923 flip-flops, against 45,000 and 10,000. The 18 partial histograms take 37,089 cells, about 2,060 each for the read-modify-write datapath, forwarding, touched bits and bank multiplexers of one link, and fu_vtx_in takes 11,661 with its 18 input pipelines and frame trackers. Meeting the target needs a smaller histogram datapath per link or fewer read-modify-write paths, which is a change of the architecture.
+* The layout of the reduced vertex finder (4 track links) has not completed, so its routing, router DRC and two-corner slack are not shown, and the full size has no layout.
+* The throughput run checks 10,000 events as 40 runs of 250 back-to-back events, each from reset, so 40 of its closes follow a reset rather than a close.
+* The accuracy target is loose for this arithmetic. The largest difference from the float model is 0.507 LSB, so the 1 LSB target only catches gross faults, and exactness rests on the bit-exact checks of the suite, the accuracy run and the throughput run.
+* Line coverage counts only statements, and most of the RTL is continuous assignments, which Verilator does not count, so the 100% says less than it seems. Coverage excludes four constant functions used only in localparam values and nine default arms of the generated reciprocal table, with their reasons in dv/vtx/coverage/exclusions.txt.
+* Mutant v20 (the reset value of the merge read bank) is waived, argued from the RTL and not proved, because an eqy partition starts from any register state.
+* Formal proofs cover the read-modify-write forwarding of one fu_vtx_hist and the bank ownership of fu_vtx_in, two or five fu_vtx_hist and fu_vtx_merge. The merge adder trees, the peak search, the centroid, the output framing and the staging and commit rules of fu_vtx_csr are checked in simulation only. The RAM macro path is proved only through the flop build of the wrapper.
+* The APB write response of fu_vtx_csr (apb_pready and the write-refusal part of apb_pslverr) is combinational from the APB inputs, so the SDC's port delays must budget a path from input to output.
