@@ -122,7 +122,7 @@ A second reading of the plan against the requirements found the cases below. Eac
 Vertex finder
 =============
 
-The vertex finder's plan was reviewed before its design work by a reviewer who had no part in it, with the requirements, the plan and the correlator's datasheet. Each finding below names the failing case, its severity, the fix now in the design, and the test or run that covers it. Test names are those of ``dv/vtx/tests.list`` and run under ``make vtx-test``.
+The vertex finder's plan was reviewed before its design work by a reviewer who had no part in it, with the requirements, the plan and the correlator's datasheet. Each finding below names the failing case, its severity, the fix now in the design, and the test or run that covers it. Test names are those of ``dv/vtx/tests.list`` and run under ``make vtx-test-top``, except vtx_review_two_modes, which ``make vtx-two-modes`` runs, and the proofs of ``make vtx-formal``.
 
 .. list-table:: Findings of the vertex finder plan review
    :header-rows: 1
@@ -142,7 +142,7 @@ The vertex finder's plan was reviewed before its design work by a reviewer who h
      - The accept decision comes at C + 3, so the histogram stage runs at least three cycles behind the ports. The last track's write then lands after the merge has read word 0, or both need the one read port, and a write in flight at the flip goes to the wrong bank.
      - critical
      - Every read-modify-write stage carries its bank, the merge starts at C + 6 after the last write has landed, and a header's clear cancels only the in-flight writes of its own bank.
-     - vtx_review_last_word_edges with the bound checker of fu_vtx_hist
+     - vtx_review_last_word_edges with the bound checkers of fu_vtx_hist, the fu_vtx_hist and fu_vtx_bank proofs
    * - V3
      - A COMMIT applied at close k changes PT_CAP while tracks of event k + 1 have already passed the ports with the old cap, and a rule of "captured at the close" mixes two copies in one event.
      - major

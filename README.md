@@ -4,7 +4,7 @@ Fusilier-PF is a set of fixed-latency trigger blocks for a collider trigger ASIC
 
 | Block | Top level | Status |
 |---|---|---|
-| Particle-flow and PUPPI correlator | fu_top | Release 1.0 |
+| Particle-flow and PUPPI correlator | fu_top | Feature complete, release checks open in the known-issues list |
 | Vertex finder | fu_vtx_top | Complete, with the misses of the known-issues list |
 
 The correlator works on one detector region. It takes tracks, hadronic clusters, EM clusters, muons and a vertex word on five valid-only AXI4-Stream links, and emits up to 32 PUPPI-weighted candidates per event, sorted by pT, on one AXI4-Stream output. It accepts an event every 63 cycles at 425 MHz and emits each one 296 cycles after its last input word.
@@ -95,7 +95,7 @@ It runs ``make lint elab test coverage formal mutants`` for the correlator and f
 
 ## Features that work
 
-Correlator, release 1.0:
+Correlator:
 
 * Barrel, endcap and forward modes, and header-only mode 3, switched per event at the full rate.
 * Input framing with the header marker, range and span checks, phi wrap, overlap tagging, the pending-frame close rule and every input error of the error table.
@@ -134,7 +134,7 @@ Correlator:
 | Slack of the fu_csr layout at 425 MHz, slow (WC) and fast (BC) corners | setup +298.6 ps WC and +763.8 ps BC, hold +58.1 ps WC and +38.5 ps BC | 0 or more | pnr |
 | Line and branch coverage of the RTL, exclusions with reasons | 100.0% of lines, 100.0% of branches, all 81 cover points hit | 90% | coverage |
 | Formal proofs and covers | 14 of 14 pass: 8 proofs unbounded or by induction, 3 bounded (depths 28, 70 and 120), 3 cover runs | | formal |
-| Mutants | 28 killed, 1 proved equivalent by eqy (m22), 1 waived with its reason (m16), 0 not run, in 35 min 27 s at JOBS=8 on a shared machine | every mutant killed or proved equivalent, at most two waived | mutants |
+| Mutants | 28 killed, 1 proved equivalent by eqy (m22), 1 waived with its reason (m16), 0 not run | every mutant killed or proved equivalent, at most two waived | mutants |
 
 Vertex finder:
 
@@ -151,7 +151,9 @@ Vertex finder:
 | RAM macros | 36 fakeregfile_64x64 | | vtx-synth |
 | Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 811 lines, 100.0% of 446 branch arms, all 53 cover points hit | 90% | vtx-coverage |
 | Formal proofs and covers | 5 of 5 pass: read-modify-write forwarding by induction, bank ownership unbounded at 2 and 5 links, 2 cover runs | | vtx-formal |
-| Mutants | 29 killed, 1 waived with its reason | every mutant killed or proved equivalent, at most two waived | vtx-mutants |
+| Mutants | 29 killed, 1 waived with its reason (v20), 0 not run | every mutant killed or proved equivalent, at most two waived | vtx-mutants |
+
+``make check`` took 2,189 s on 8 cores in the run before landing, with a layout running beside it. In that run the vertex finder's mutants took 982 s, its throughput run 233 s and its accuracy run 71 s, each with 4 jobs, and the correlator's proofs took 433 s of wall time and its mutants about 17 minutes with 4 jobs.
 
 The correlator's full size is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here. The reduced build of ``syn/orfs/config.mk`` (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) still synthesizes to 99,778 cells with 32 macros in the layout flow, because the 16 PUPPI pair units, the 20 link lanes and the sorter do not shrink with the object counts, and PAIR_UNITS below 16 breaks the fixed schedule. ``make pnr`` therefore runs the layout flow's synthesis of the reduced fu_top, which gives the netlist for ``make gate``, and lays out the units one by one at full size from the same ``config.mk`` and SDC, with ``FU_PNR_UNIT`` naming the unit. A unit's ``rst_n`` is its synchronized reset and is timed like any other input. fu_puppi, with 55,081 cells alone, is past the limit and has no layout. The vertex finder is past 40,000 cells too, so ``syn/orfs/vtx_config.mk`` lays out a build with 4 of the 18 track links and every other size unchanged.
 
@@ -164,7 +166,7 @@ The correlator's accuracy figure depends on the logistic table that software pro
 Correlator:
 
 * The layout misses its criteria after two attempts. The first ran the reduced fu_top of ``syn/orfs/config.mk`` and was stopped at macro placement, because its 99,390 cells are past what routes in the time and memory here. The second lays out the units one by one at full size. fu_csr passes every criterion (see the results). fu_out was stopped in detailed routing when its run was ended, and fu_pv, fu_esum, fu_in, fu_sort and fu_link were not run, so their routing, router DRC and two-corner slack are not shown. fu_puppi has no layout, and the paths between units are timed only by ``make synth``, before layout.
-* ``make gate`` fails. It runs on the layout flow's synthesized netlist of the reduced fu_top, because fu_top has no layout at any size. Simulated in Verilator with the platform's cell models, that netlist differs from the model in back_to_back_full from the first event on (0 of 48 events, headers with wrong event IDs), while every one of its 2,251 APB transfers matches. The RTL with the same RAM macro models at the same size passes the test, 48 of 48 events. The cause, Verilator with the cell models or a synthesis mismatch, is not found.
+* ``make gate`` fails. It runs on the layout flow's synthesized netlist of the reduced fu_top, because fu_top has no layout at any size. Simulated in Verilator with the platform's cell models, that netlist differs from the model in back_to_back_full from the first event on (0 of 48 events, headers with wrong event IDs), while every one of its 2,251 APB transfers matches. The RTL with the same RAM macro models at the same size passes the test, 48 of 48 events. The cause, Verilator with the cell models or a synthesis mismatch, is not found, so until it is, a netlist that corrupts data cannot be ruled out and the correlator is not released.
 * The reset check from X in Icarus, run on the same netlist with the commands of ``dv/gate/run_gate.sh`` because the target stops at the failing test, passes: every control output is known in all 208 cycles from reset, a CONFIG_ID read completes with the right value, and the check fails with each of the five control outputs forced to X.
 * The top-level suite runs at full size only. At the reduced size it runs in ``make gate``, on one test, and no CI target runs the reduced build.
 * The synthesis timing is before layout. With wires, clock tree and reset buffering the +387.6 ps slack will shrink. The worst path runs from the APB address through the write decode to apb_pslverr, which stays combinational because writes complete with no wait state.
@@ -176,7 +178,7 @@ Correlator:
 Vertex finder:
 
 * The cell target is missed after two attempts. The first synthesis gave 70,918 cells and 10,119 flip-flops flattened. The second, with the RAM wrapper's read-data hold left out of the histogram banks (READ_HOLD 0), gives 61,283 cells and 7,923 flip-flops, against 45,000 and 10,000. The 18 partial histograms take 37,089 cells, about 2,060 each for the read-modify-write datapath, forwarding, touched bits and bank multiplexers of one link, and fu_vtx_in takes 11,661 with its 18 input pipelines and frame trackers. Meeting the target needs a smaller histogram datapath per link or fewer read-modify-write paths, which is a change of the architecture.
-* The layout of the reduced vertex finder (4 track links) has not completed, so its routing, router DRC and two-corner slack are not shown, and the full size has no layout.
+* The layout of the reduced vertex finder (4 track links, 23,148 cells and 8 macros in the flow's synthesis) has not completed. The first attempt was stopped by the out-of-memory killer in detailed routing at 9.1 GB while other runs filled the machine. The second was in detailed routing with 771 violations left when this landed. Before routing its worst setup slack was +449 ps with no negative slack. Its routing, router DRC and two-corner slack are not shown, the full size has no layout, and ``make vtx-pnr`` has not been run to the end through ``syn/orfs/run_pnr.sh``.
 * The throughput run checks 10,000 events as 40 runs of 250 back-to-back events, each from reset, so 40 of its closes follow a reset rather than a close.
 * The accuracy target is loose for this arithmetic. The largest difference from the float model is 0.507 LSB, so the 1 LSB target only catches gross faults, and exactness rests on the bit-exact checks of the suite, the accuracy run and the throughput run.
 * Line coverage counts only statements, and most of the RTL is continuous assignments, which Verilator does not count, so the 100% says less than it seems. Coverage excludes four constant functions used only in localparam values and nine default arms of the generated reciprocal table, with their reasons in dv/vtx/coverage/exclusions.txt.
