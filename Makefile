@@ -165,7 +165,7 @@ vtx-coverage:
 	bash dv/vtx/coverage/run_coverage.sh $(JOBS) $(BUILD)/vtx_coverage
 
 vtx-formal:
-	FORMAL_JOBS=$(JOBS) bash dv/vtx/formal/run_formal.sh $(BUILD)/vtx_formal
+	FORMAL_JOBS=$(JOBS) bash dv/formal/run_formal.sh $(BUILD)/vtx_formal dv/vtx/formal
 
 vtx-mutants:
 	bash dv/vtx/mutants/run_vtx_mutants.sh $(BUILD)/vtx_mutants -j $(JOBS)

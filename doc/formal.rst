@@ -11,7 +11,7 @@ The formal proofs check the units where simulation most easily misses a fault: t
 
 A proof runs in one of three modes. In prove mode the property holds in every reachable state, shown by k-induction (smtbmc with yices or bitwuzla) or by property-directed reachability (abc pdr). In bmc mode the property holds on every trace up to the stated depth in cycles from reset, and nothing is claimed beyond it. In cover mode every cover statement of the harness is reached within the stated depth, which shows that the traces a proof speaks of exist. Proofs that name a reduced size hold at that size only.
 
-``dv/formal/run_formal.sh <build>`` runs every ``.sby`` file, up to ``FORMAL_JOBS`` at a time (default four, or the core count when that is lower) with the deepest first. It prints one line per proof with its mode, depth, engine, result and run time, then the wall time of the whole run, and ends with ``formal: N passed, M failed``. A proof that fails, errors, ends undecided or passes its time limit of 600 s counts as failed, and so does a cover run that leaves a cover statement unreached. The formal make target runs this script with the build folder ``build/formal``.
+``dv/formal/run_formal.sh <build>`` runs every ``.sby`` file of ``dv/formal``, or of the folder named by a second argument, up to ``FORMAL_JOBS`` at a time (default four, or the core count when that is lower) with the deepest first. It prints one line per proof with its mode, depth, engine, result and run time, then the wall time of the whole run, and ends with ``formal: N passed, M failed``. A proof that fails, errors, ends undecided or passes its time limit of 1,800 s (``FORMAL_TIMEOUT``) counts as failed, and so does a cover run that leaves a cover statement unreached. The formal make target runs this script with the build folder ``build/formal``.
 
 Every property is also written as a concurrent assertion in a bindable checker module, ``dv/formal/fu_formal_<unit>_sva.sv``, so that the testbench checks it in Verilator on every test. Section 5 lists the checkers.
 

@@ -11,9 +11,9 @@ The formal proofs of the vertex finder cover the two places where a fault would 
 
 A proof runs in one of three modes. In prove mode with smtbmc the properties hold in every reachable state, shown by k-induction at the stated depth. In prove mode with abc pdr they hold in every reachable state with no bound. In cover mode every cover point is reached within the stated depth from reset, which shows that the states the properties speak about occur.
 
-``dv/vtx/formal/run_formal.sh <build>`` runs every ``.sby`` file in ``dv/vtx/formal``, up to four at once (``FORMAL_JOBS``), prints one line per proof with its mode, bound, engine, result and run time, and ends with ``formal: N passed, M failed``. A proof that fails, errors, ends undecided or passes its time limit of 600 s (``FORMAL_TIMEOUT``) counts as failed, and so does a cover point that is not reached.
+``make vtx-formal`` runs every ``.sby`` file in ``dv/vtx/formal`` with the correlator's script, ``dv/formal/run_formal.sh <build> dv/vtx/formal``, up to four at once (``FORMAL_JOBS``), the deepest first, prints one line per proof with its mode, bound, engine, result and run time, and ends with ``formal: N passed, M failed``. A proof that fails, errors, ends undecided or passes its time limit of 1,800 s (``FORMAL_TIMEOUT``) counts as failed, and so does a cover point that is not reached.
 
-The times in the tables are those of one run of ``dv/vtx/formal/run_formal.sh`` with four jobs on a machine shared with other builds, 7 minutes in all. They vary with the machine and its load.
+The times in the tables are those of one run of the vertex finder's proofs with four jobs on a machine shared with other builds, 7 minutes in all. They vary with the machine and its load.
 
 Partial histogram
 =================

@@ -5,14 +5,16 @@
 # =============================================================================
 set -uo pipefail
 
-if [ $# -ne 1 ]; then
-  echo "usage: bash dv/formal/run_formal.sh <build-dir>" >&2
+# The proof folder defaults to the correlator's, dv/formal.
+if [ $# -lt 1 ] || [ $# -gt 2 ]; then
+  echo "usage: bash dv/formal/run_formal.sh <build-dir> [proof folder]" >&2
   exit 2
 fi
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "$1"
 build=$(cd "$1" && pwd)
+folder=${2:-dv/formal}
 # The deepest proofs take about 200 s alone and twice that on a loaded
 # machine, so each proof may run for up to 30 minutes before it fails.
 limit=${FORMAL_TIMEOUT:-1800}
@@ -30,9 +32,9 @@ for tool in sby yosys yosys-abc yices-smt2 bitwuzla timeout; do
 done
 
 shopt -s nullglob
-proofs=(dv/formal/*.sby)
+proofs=("$folder"/*.sby)
 if [ ${#proofs[@]} -eq 0 ]; then
-  echo "formal: no .sby file in dv/formal"
+  echo "formal: no .sby file in $folder"
   echo "formal: 0 passed, 1 failed"
   exit 1
 fi
