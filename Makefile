@@ -16,7 +16,7 @@ HALF_JOBS  := $(shell cores=$$(nproc); echo $$(( cores > 1 ? cores / 2 : 1 )))
 
 .PHONY: all check check-correlator check-vtx clean
 .PHONY: lint lint-correlator lint-verilator lint-slang elab elab-correlator test test-correlator test-model
-.PHONY: test-unit test-top accuracy accuracy-model throughput coverage coverage-correlator formal
+.PHONY: test-unit test-top test-reduced accuracy accuracy-model throughput coverage coverage-correlator formal
 .PHONY: formal-correlator mutants mutants-correlator synth pnr gate
 .PHONY: vtx-lint vtx-elab vtx-test vtx-test-model vtx-test-unit vtx-test-top vtx-two-modes vtx-accuracy
 .PHONY: vtx-accuracy-model vtx-throughput vtx-coverage vtx-formal vtx-mutants vtx-synth vtx-pnr
@@ -73,7 +73,7 @@ elab-correlator:
 # -----------------------------------------------------------------------------
 test: test-correlator vtx-test
 
-test-correlator: test-model test-unit test-top accuracy throughput
+test-correlator: test-model test-unit test-top test-reduced accuracy throughput
 
 test-model:
 	python3 -m unittest discover -s dv/model -p 'test_*.py'
@@ -83,6 +83,9 @@ test-unit:
 
 test-top:
 	bash dv/tests/run_suite.sh $(BUILD)
+
+test-reduced:
+	FU_SIZES="$(REDUCED:-G%=%)" FU_JOBS=$(JOBS) bash dv/tests/run_suite.sh $(BUILD)/reduced
 
 accuracy:
 	bash dv/accuracy/run_accuracy.sh $(BUILD)

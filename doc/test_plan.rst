@@ -24,6 +24,7 @@ Target              Script                           Content
 test-model          ``dv/model/test_model.py``       Unit tests of the reference model
 test-unit           ``dv/unit/run_unit_tests.sh``    Linker, PUPPI, sorter and RAM wrapper testbenches
 test-top            ``dv/tests/run_suite.sh``        Every test of ``dv/tests/tests.list``
+test-reduced        ``dv/tests/run_suite.sh``        Every test of ``dv/tests/tests.list`` at the reduced size
 accuracy            ``dv/accuracy``                  PUPPI weights against the NumPy float model
 coverage            ``dv/coverage/run_coverage.sh``  Line, branch and cover point coverage
 =================== ================================ ==================================================
@@ -174,6 +175,34 @@ The tests below were added for gaps that the coverage run found. They are listed
      - WEIGHTED_PT_MIN of zero, so neutrals with a zero sum, or a log2 below LOGISTIC_BASE, are emitted with weight and key zero, alone and past 32 candidates.
    * - both_banks_busy
      - Swaps between back-to-back events, with STATUS reads while events of both banks are in flight, and refused table reads and register writes of the bank left by the swap.
+
+Reduced build
+-------------
+
+``make test-reduced`` builds the testbench once at the sizes of the reduced build that the layout and gate-level runs use, and runs every test of ``dv/tests/tests.list`` against the same model. PAIR_UNITS and CANDIDATES keep their full-size values. The other sizes below come from the REDUCED setting of the Makefile.
+
+============ =======
+Parameter    Value
+============ =======
+TRACKS       8
+HADRONIC     6
+EM           4
+MUONS        2
+============ =======
+
+``dv/tests/run_test.sh`` passes the sizes in FU_SIZES to the Verilator build and to ``gen_cases.py``, so every scenario is generated for the reduced capacities. A test fails when its log reports other sizes. The checker takes the sizes from the log, so every output word, APB read and irq level is compared bit-exact with the model at the reduced size. The tests run JOBS at a time, and ``make test`` and ``make check`` include the target.
+
+All of the tests generate and apply at the reduced size. Recipes that place a given number of candidates cap it at what the reduced build holds, and time their stalls and drop edges from the capped count. The register header test builds its program with the sizes under test, so it expects their CONFIG_ID. An event of the reduced build holds at most 10 clusters and 18 candidates. Neutral truncation, candidate truncation and the forward reference limit are therefore out of reach, and NEUTRAL_TRUNC and CANDIDATE_TRUNC never rise in this run. The tests aimed at them still run, with their links filled to the reduced capacity or past it.
+
+The results below were measured by ``make test-reduced JOBS=2`` from an empty build folder, on 8 cores shared with other builds at a load average of 23 to 27. The target has not been timed at JOBS=4.
+
+============================= ==========================
+Figure                        Result
+============================= ==========================
+Tests passed                  63 of 63
+Wall time, build included     286 s
+Testbench build               137 s
+============================= ==========================
 
 Unit testbenches
 ================

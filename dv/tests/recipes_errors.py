@@ -75,19 +75,29 @@ def set_vertex_words(builder, event, words, mode=MODE_BARREL):
     event.set_frame("vertex", [header] + list(words))
 
 
-def charged_only(rng, count, z0=None):
-    """Tracks on a grid in the core, so the event has exactly count candidates.
+# Neutral spots between the first two rows of grid tracks and below the first
+NEUTRAL_SPOTS = [(-120 + 60 * (index % 5), -90 - 60 * (index // 5)) for index in range(10)]
 
-    Past 30 candidates the rest are hard neutrals between grid tracks, beyond
-    the link cut of every track and inside the PUPPI cone of four of them.
+
+def charged_count(count):
+    """Candidates that charged_only places for count, fewer than count only in a reduced build."""
+    return min(count, TRACKS + min(HADRONIC + EM, len(NEUTRAL_SPOTS)))
+
+
+def charged_only(rng, count, z0=None):
+    """Tracks on a grid in the core, so the event has charged_count(count) candidates.
+
+    Past TRACKS candidates the rest are hard neutrals between grid tracks, beyond
+    the link cut of every track and inside the PUPPI cone of at least two of them.
     """
     z0 = rng.randint(-100, 100) if z0 is None else z0
     tracks = min(count, TRACKS)
     pts = [rng.randint(300, 3000) for _ in range(tracks)]
     content = {"vertex": primary_vertex(z0), "track": grid_tracks(tracks, z0, pts), "hadronic": [], "em": [],
                "muon": []}
-    for index in range(count - tracks):
-        content["hadronic"].append(cluster(rng.randint(3000, 6000), -120 + 60 * index, -90))
+    for index in range(charged_count(count) - tracks):
+        link = "hadronic" if index < HADRONIC else "em"
+        content[link].append(cluster(rng.randint(3000, 6000), *NEUTRAL_SPOTS[index]))
     return content
 
 
@@ -488,6 +498,7 @@ def recipe_sink_slack_edges(builder):
         bank["slack"] = slack
     pairs = [(32, 32), (5, 0), (0, 0), (32, 0), (1, 20)]
     for count_a, count_b in pairs:
+        count_a, count_b = charged_count(count_a), charged_count(count_b)
         edge = 62 - count_b + slack
         for length in sorted({slack, slack + 1, edge, edge + 1}):
             if length == 0:
@@ -507,7 +518,7 @@ def recipe_sink_long_stalls(builder):
     for bank in builder.banks:
         bank["slack"] = slack
     for length in (64, 100, 130, 190, 63 + slack):
-        count = rng.choice((0, 7, 32))
+        count = charged_count(rng.choice((0, 7, 32)))
         held = add(builder, charged_only(rng, count), 500)
         held.quiet = 300
         hold_event(held, count, length)
@@ -547,7 +558,7 @@ def recipe_sink_stall_forever(builder):
         bank["slack"] = builder.parameter("slack", 16)
     events = builder.parameter("events", 280)
     held = add(builder, charged_only(rng, 10))
-    hold_event(held, 10, events * EVENT_INTERVAL + 200)
+    hold_event(held, charged_count(10), events * EVENT_INTERVAL + 200)
     for index in range(events):
         count = rng.choice((0, 4, 32))
         add(builder, charged_only(rng, count))
@@ -566,7 +577,7 @@ def recipe_sink_stall_before_gap(builder):
         for _ in range(4):
             add(builder, charged_only(rng, rng.choice((0, 10, 32))))
         last = add(builder, charged_only(rng, count))
-        hold_event(last, count, length)
+        hold_event(last, charged_count(count), length)
         gap = add(builder, charged_only(rng, 5), 700)
         gap.quiet = 500
         apb_read(gap, -200, ADDRESS_STICKY)

@@ -9,9 +9,9 @@ import subprocess
 import tempfile
 
 from gen_cases import (ADDRESS_CONTROL, ADDRESS_IRQ_ENABLE, BANK_BASES, BANK_GAIN_TABLE, BANK_LOGISTIC_TABLE,
-                       CONTROL_ENABLE, CONTROL_SWAP, EM, EVENT_INTERVAL, HADRONIC, MUONS, OBJECT_LINKS, STICKY_ALL,
-                       TRACKS, bank_writes, clamp, cluster, encode_event, logistic_weight, muon, random_content,
-                       random_position, random_pt, random_vertex, track)
+                       CONTROL_ENABLE, CONTROL_SWAP, EM, EVENT_INTERVAL, HADRONIC, MUONS, OBJECT_LINKS, SIZES,
+                       STICKY_ALL, TRACKS, bank_writes, clamp, cluster, encode_event, logistic_weight, muon,
+                       random_content, random_position, random_pt, random_vertex, track)
 
 REPOSITORY = pathlib.Path(__file__).resolve().parents[2]
 
@@ -604,7 +604,8 @@ def header_scenario():
     include = REPOSITORY / "sw"
     with tempfile.TemporaryDirectory() as folder:
         program = pathlib.Path(folder) / "regs_header"
-        build = subprocess.run(["gcc", "-O2", "-std=c99", "-Wall", "-Wextra", "-Werror", f"-I{include}",
+        sizes = [f"-DEXPECTED_{name}={value}u" for name, value in SIZES.items()]
+        build = subprocess.run(["gcc", "-O2", "-std=c99", "-Wall", "-Wextra", "-Werror", f"-I{include}", *sizes,
                                 str(source), "-o", str(program)], capture_output=True, text=True)
         if build.returncode != 0:
             raise SystemExit("error: regs_header.c does not build:\n" + build.stderr)

@@ -7,8 +7,8 @@ from gen_cases import (ADDRESS_CONTROL, ADDRESS_IRQ_ENABLE, BANK_BASES, BANK_SLA
                        EM, HADRONIC, MUONS, STICKY_ALL, TRACKS, cluster, encode_event, grid_gaps, grid_tracks,
                        header_word, primary_vertex, random_content, track, vertex_word)
 from recipes_errors import (ADDRESS_DISCARD_COUNT, ADDRESS_DROP_COUNT, ADDRESS_STICKY, LATENCY, LINKS,
-                            MODERATE_COUNTS, add, apb_read, apb_write, charged_only, count_closes, fix_early,
-                            hold_event, new_event, reserved_bit, set_vertex_words, spoil)
+                            MODERATE_COUNTS, add, apb_read, apb_write, charged_count, charged_only, count_closes,
+                            fix_early, hold_event, new_event, reserved_bit, set_vertex_words, spoil)
 from recipes_modes import ADDRESS_EVENT_COUNT, ADDRESS_STATUS, MODE_RESERVED
 
 FULL_COUNTS = (TRACKS, HADRONIC, EM, MUONS)
@@ -106,12 +106,12 @@ def probe_event(builder, content, bit, mode=0):
 
 
 def neutral_flood(rng, count):
-    """count unlinked clusters of equal pT, each a neutral."""
+    """count unlinked clusters of equal pT, each a neutral, up to the cluster capacity."""
     points = grid_gaps()
     rng.shuffle(points)
     content = {"vertex": primary_vertex(0), "track": grid_tracks(4, 0, [300] * 4), "hadronic": [], "em": [],
                "muon": []}
-    for index in range(count):
+    for index in range(min(count, HADRONIC + EM)):
         link = "hadronic" if index < HADRONIC else "em"
         content[link].append(cluster(120, *points.pop()))
     return content
@@ -198,15 +198,15 @@ def recipe_sticky_rise_cycles(builder):
     # OUTPUT_STALL: one stall of SLACK cycles, then one of SLACK + 1
     for length in (slack, slack + 1):
         event = probe_event(builder, charged_only(rng, 6), 10)
-        hold_event(event, 6, length)
+        hold_event(event, charged_count(6), length)
 
     # OUTPUT_DROP, with DROP_COUNT read around the retire edge. The held event
     # keeps the link past the next event's deadline, dropped at the edge that
     # ends S + SLACK - 1, and the count changes one edge later.
     for read_offset in (0, 1, 2):
         held = probe_event(builder, charged_only(rng, 10), 9)
-        hold_event(held, 10, 200)
-        count = 5
+        hold_event(held, charged_count(10), 200)
+        count = charged_count(5)
         dropped = add(builder, charged_only(rng, count))
         drop_edge = LATENCY - count + slack - 1
         apb_read(dropped, drop_edge + read_offset - 1, ADDRESS_DROP_COUNT)

@@ -7,6 +7,20 @@
 
 #include "fu_regs.h"
 
+/* Sizes of the build under test */
+#ifndef EXPECTED_TRACKS
+#define EXPECTED_TRACKS 30u
+#endif
+#ifndef EXPECTED_HADRONIC
+#define EXPECTED_HADRONIC 20u
+#endif
+#ifndef EXPECTED_EM
+#define EXPECTED_EM 15u
+#endif
+#ifndef EXPECTED_MUONS
+#define EXPECTED_MUONS 4u
+#endif
+
 #define FIELD(name, is_signed) {#name, name##_SHIFT, name##_WIDTH, name##_MASK, is_signed}
 
 struct field {
@@ -226,8 +240,9 @@ static void sweep_tables(unsigned bank) {
  * Control and status
  * ----------------------------------------------------------------------------- */
 static void sweep_control(void) {
-  unsigned config_id = FU_FIELD_PREP(FU_CONFIG_ID_TRACKS, 30) | FU_FIELD_PREP(FU_CONFIG_ID_HADRONIC, 20) |
-                       FU_FIELD_PREP(FU_CONFIG_ID_EM, 15) | FU_FIELD_PREP(FU_CONFIG_ID_MUONS, 4);
+  unsigned config_id = FU_FIELD_PREP(FU_CONFIG_ID_TRACKS, EXPECTED_TRACKS) |
+                       FU_FIELD_PREP(FU_CONFIG_ID_HADRONIC, EXPECTED_HADRONIC) |
+                       FU_FIELD_PREP(FU_CONFIG_ID_EM, EXPECTED_EM) | FU_FIELD_PREP(FU_CONFIG_ID_MUONS, EXPECTED_MUONS);
 
   require(FU_ERROR_OUTPUT_STALL + 1 == FU_ERROR_COUNT, "error count");
   require(FU_BANK_BASE(1) == FU_BANK1_BASE, "bank base");

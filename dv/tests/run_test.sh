@@ -6,7 +6,10 @@
 #
 # Usage: dv/tests/run_test.sh <test | suite> [build folder]
 # The build folder defaults to build/ at the repository root. FU_FILELIST
-# names another RTL file list (default rtl/fu.f).
+# names another RTL file list (default rtl/fu.f). FU_SIZES sets the size
+# parameters of the testbench and its scenarios (for example "TRACKS=8
+# HADRONIC=6 EM=4 MUONS=2"), FU_TEST_LIST the suite's list (default
+# dv/tests/tests.list) and FU_JOBS the tests run at a time (default 1).
 
 set -u -o pipefail
 
@@ -16,10 +19,23 @@ cd "$repository" || exit 2
 test_name=${1:-}
 build=${2:-build}
 filelist=${FU_FILELIST:-rtl/fu.f}
+test_list=${FU_TEST_LIST:-dv/tests/tests.list}
+jobs=${FU_JOBS:-1}
+read -r -a sizes <<< "${FU_SIZES:-}"
 if [ -z "$test_name" ]; then
   echo "usage: $0 <test | suite> [build folder]" >&2
   exit 2
 fi
+if ! [[ "$jobs" =~ ^[1-9][0-9]*$ ]]; then
+  echo "error: FU_JOBS $jobs is not a positive count" >&2
+  exit 2
+fi
+for size in "${sizes[@]}"; do
+  if ! [[ "$size" =~ ^(TRACKS|HADRONIC|EM|MUONS)=[1-9][0-9]*$ ]]; then
+    echo "error: FU_SIZES item $size is not one of TRACKS, HADRONIC, EM, MUONS with a count" >&2
+    exit 2
+  fi
+done
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
@@ -41,7 +57,7 @@ build_testbench() {
     --x-assign unique --x-initial unique
     -Irtl/include -Idv/tb -f "$filelist"
     dv/checkers/*.sv dv/formal/*_sva.sv dv/tb/fu_tb_if.sv dv/tb/fu_tb_pkg.sv dv/tb/fu_tb_logger.sv dv/tb/tb_top.sv
-    --top-module tb_top --Mdir "$build/verilator" -o Vtb_top)
+    --top-module tb_top "${sizes[@]/#/-G}" --Mdir "$build/verilator" -o Vtb_top)
   if [ -x "$simulator" ] && [ "$(cat "$stamp" 2>/dev/null)" = "${arguments[*]}" ]; then
     local stale=0 file
     for file in "${sources[@]}"; do
@@ -67,6 +83,14 @@ build_testbench() {
 # -----------------------------------------------------------------------------
 # One test
 # -----------------------------------------------------------------------------
+check_sizes() {
+  local settings size
+  settings=$(awk '$2 == "CONFIG" { $1 = ""; $2 = ""; print; exit }' "$1")
+  for size in "${sizes[@]}"; do
+    [[ " $settings " == *" $size "* ]] || return 1
+  done
+}
+
 run_one() {
   local name=$1 folder="$build/tests/$1" seed closes
   rm -rf "$folder"
@@ -83,6 +107,10 @@ run_one() {
     echo "FAIL $name: simulation" >&2
     return 1
   fi
+  if ! check_sizes "$folder/sim.log"; then
+    echo "FAIL $name: the log's sizes are not FU_SIZES ${sizes[*]}" >&2
+    return 1
+  fi
   if [ ! -f dv/model/fu_check.py ]; then
     echo "FAIL $name: dv/model/fu_check.py not found, log not checked" >&2
     return 1
@@ -96,17 +124,62 @@ run_one() {
   echo "PASS $name"
 }
 
-build_testbench || exit 1
-if [ "$test_name" = "suite" ]; then
-  failed=0
-  total=0
-  while read -r name; do
+# -----------------------------------------------------------------------------
+# Suite
+# -----------------------------------------------------------------------------
+# Each test writes its report to a file and prints it whole when it ends, so
+# the reports of parallel tests do not interleave.
+run_recorded() {
+  local name=$1 report="$build/tests/$1.report"
+  run_one "$name" > "$report" 2>&1
+  echo $? > "$build/tests/$name.status"
+  cat "$report"
+}
+
+run_suite() {
+  local name extra running=0 failed=0 total=0
+  local -a names=()
+  if [ ! -f "$test_list" ]; then
+    echo "error: test list $test_list not found" >&2
+    return 1
+  fi
+  while read -r name extra; do
     case "$name" in ''|\#*) continue ;; esac
+    if [ -n "$extra" ]; then
+      echo "error: $test_list: unreadable line for $name" >&2
+      return 1
+    fi
+    names+=("$name")
+  done < "$test_list"
+  if [ ${#names[@]} -eq 0 ]; then
+    echo "error: $test_list names no test" >&2
+    return 1
+  fi
+  [ ${#sizes[@]} -gt 0 ] && echo "suite: $test_list at ${sizes[*]}, $jobs at a time"
+  mkdir -p "$build/tests"
+  for name in "${names[@]}"; do
+    rm -f "$build/tests/$name.status" "$build/tests/$name.report"
+  done
+  for name in "${names[@]}"; do
+    if [ $running -ge "$jobs" ]; then
+      wait -n
+      running=$((running - 1))
+    fi
+    run_recorded "$name" &
+    running=$((running + 1))
+  done
+  wait
+  for name in "${names[@]}"; do
     total=$((total + 1))
-    run_one "$name" || failed=$((failed + 1))
-  done < dv/tests/tests.list
+    [ "$(cat "$build/tests/$name.status" 2>/dev/null)" = 0 ] || failed=$((failed + 1))
+  done
   echo "suite: $((total - failed)) passed, $failed failed"
   [ $failed -eq 0 ]
+}
+
+build_testbench || exit 1
+if [ "$test_name" = "suite" ]; then
+  run_suite
 else
   run_one "$test_name"
 fi
