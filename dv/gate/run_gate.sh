@@ -37,7 +37,14 @@ done
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 shopt -s nullglob
 cell_models=("$cells"/asap7sc7p5t_*_RVT_*.v "$cells"/empty.v)
-[ ${#cell_models[@]} -eq 6 ] || fail "ASAP7 cell models not found in $cells"
+sequential_models=("$cells"/asap7sc7p5t_SEQ_RVT_*.v)
+[ ${#cell_models[@]} -eq 6 ] && [ ${#sequential_models[@]} -eq 1 ] ||
+  fail "ASAP7 cell models not found in $cells"
+# Verilator takes the project's sequential models in place of the platform's
+verilator_cell_models=(dv/gate/fu_gate_cells.v)
+for model in "${cell_models[@]}"; do
+  [ "$model" = "${sequential_models[0]}" ] || verilator_cell_models+=("$model")
+done
 [ -s "$netlist" ] || fail "netlist $netlist not found, run make pnr first"
 mapfile -t macro_models < <(grep -v -E '^\s*($|#|//)' dv/models/asap7/models.f)
 
@@ -59,6 +66,57 @@ mkdir -p "$work"
 echo "gate: netlist $netlist, ${sizes[*]}"
 
 # -----------------------------------------------------------------------------
+# Sequential cell models
+# -----------------------------------------------------------------------------
+# The platform's table primitive of the asynchronous set and reset flip-flop
+# does not simulate right in Verilator when one flip-flop feeds another, so the
+# Verilator run takes dv/gate/fu_gate_cells.v. Its trace must match the
+# platform's models in Icarus wherever those are known.
+iverilog -g2012 -o "$work/cells.vvp" -s fu_gate_cell_check dv/gate/fu_gate_cell_check.v \
+  "${sequential_models[0]}" >"$work/cells_iverilog.log" 2>&1 ||
+  fail "Icarus build of the cell check failed, see $work/cells_iverilog.log"
+vvp -n "$work/cells.vvp" >"$work/cells_platform.out" 2>&1 ||
+  fail "cell check with the platform models failed, see $work/cells_platform.out"
+verilator --binary --timing -Wno-fatal --timescale 1ns/10ps dv/gate/fu_gate_cells.v \
+  dv/gate/fu_gate_cell_check.v --top-module fu_gate_cell_check --Mdir "$work/cells" \
+  -o Vcells >"$work/cells_verilator.log" 2>&1 ||
+  fail "Verilator build of the cell check failed, see $work/cells_verilator.log"
+"$work/cells/Vcells" >"$work/cells_project.out" 2>&1 ||
+  fail "cell check with the project models failed, see $work/cells_project.out"
+cell_result=$(awk '
+  FNR == NR {
+    if ($1 == "trace" && $2 == "end") platform_end = $3
+    else if ($1 == "trace" && NF == 3) platform[$2] = $3
+    next
+  }
+  $1 == "trace" && $2 == "end" { project_end = $3; next }
+  $1 == "trace" && NF == 3 {
+    samples++
+    if (!($2 in platform)) { bad++; next }
+    width = length($3)
+    if (length(platform[$2]) != width) { bad++; next }
+    for (i = 1; i <= width; i++) {
+      expected = substr(platform[$2], i, 1)
+      if (expected != "0" && expected != "1") continue
+      compared++
+      if (substr($3, i, 1) != expected) differ++
+    }
+    next
+  }
+  END {
+    if (platform_end == "" || platform_end != project_end || samples != project_end) bad++
+    printf "%d %d %d %d\n", samples, compared, differ, bad
+  }' "$work/cells_platform.out" "$work/cells_project.out")
+read -r cell_samples cell_compared cell_differ cell_bad <<<"$cell_result"
+# Forty-eight outputs each sample, known in the platform model after reset
+[ "$cell_bad" -eq 0 ] && [ "$cell_samples" -gt 0 ] &&
+  [ "$cell_compared" -gt $((cell_samples * 47)) ] ||
+  fail "cell check traces incomplete or unparsed, see $work/cells_*.out"
+[ "$cell_differ" -eq 0 ] ||
+  fail "project cell models differ from the platform's in $cell_differ of $cell_compared values"
+echo "gate: cell models match the platform's in $cell_compared values over $cell_samples samples"
+
+# -----------------------------------------------------------------------------
 # Top-level test in Verilator
 # -----------------------------------------------------------------------------
 # The netlist's fu_top has no parameters, so the testbench's overrides of its
@@ -67,7 +125,7 @@ echo "gate: netlist $netlist, ${sizes[*]}"
 # name RTL modules and are left out.
 arguments=(--binary --timing -Wno-fatal -Wno-PINNOTFOUND -j 2 --timescale 1ns/10ps
   --x-assign unique --x-initial unique -Irtl/include -Idv/tb
-  "${cell_models[@]}" "$netlist" "${macro_models[@]}"
+  "${verilator_cell_models[@]}" "$netlist" "${macro_models[@]}"
   dv/tb/fu_tb_if.sv dv/tb/fu_tb_pkg.sv dv/tb/fu_tb_logger.sv dv/tb/tb_top.sv
   --top-module tb_top "${sizes[@]/#/-G}" --Mdir "$work/verilator" -o Vtb_gate)
 verilator "${arguments[@]}" >"$work/verilator.log" 2>&1 ||

@@ -65,3 +65,10 @@ export MACRO_PLACE_HALO     = 2 2
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.60
 export NUM_CORES           ?= $(shell nproc)
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired to 20 ps, because routed parasitics moved a repaired path of
+# fu_out to -0.03 ps at the slow corner.
+export HOLD_SLACK_MARGIN    = 20

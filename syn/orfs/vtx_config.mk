@@ -55,3 +55,9 @@ export MACRO_PLACE_HALO     = 2 2
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.60
 export NUM_CORES           ?= $(shell nproc)
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired to 20 ps so that routed parasitics keep it positive.
+export HOLD_SLACK_MARGIN    = 20
