@@ -27,7 +27,9 @@ module fu_formal_out_sva #(
     input wire         out_emitted,
     input wire         out_dropped,
     input wire [  3:0] slot_full_q,
-    input wire         buffer_write_enable_s2
+    input wire [  1:0] allocate_slot,
+    input wire         buffer_write_enable_s2,
+    input wire [  6:0] buffer_write_address_s2
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -39,6 +41,9 @@ module fu_formal_out_sva #(
 
   localparam OUT_LEAD = OUT_LAST_OFFSET - SORT_START_OFFSET;
   localparam EVENTS = 16;
+  localparam ENTRY_WIDTH = (CANDIDATES > 16) ? 5 : (CANDIDATES > 8) ? 4 : (CANDIDATES > 4) ? 3
+                         : (CANDIDATES > 2) ? 2 : 1;
+  localparam RESOLVE_MARGIN = 2;
 
   // ---------------------------------------------------------------------------
   // Output framing
@@ -79,6 +84,11 @@ module fu_formal_out_sva #(
   reg [3:0] started;
   reg [3:0] resolved;
   reg current_bank;
+  reg [1:0] current_slot;
+  reg emitting_valid;
+  reg [7:0] drops;
+  reg [7:0] head_wait;
+  reg [1:0] event_slot[0:EVENTS-1];
   reg [63:0] current_word[0:31];
   integer word;
   reg [31:0] cycle;
@@ -116,11 +126,25 @@ module fu_formal_out_sva #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started    <= 4'd0;
-      resolved   <= 4'd0;
-      cycle      <= 32'd0;
-      fill_valid <= 1'b0;
+      started        <= 4'd0;
+      resolved       <= 4'd0;
+      cycle          <= 32'd0;
+      fill_valid     <= 1'b0;
+      emitting_valid <= 1'b0;
+      drops          <= 8'd0;
+      head_wait      <= 8'd0;
     end else begin
+      emitting_valid <= (presenting || emitting_valid) && !last_handshake;
+      if (presenting) begin
+        drops <= 8'd0;
+      end else if (out_dropped && drops != 8'hFF) begin
+        drops <= drops + 8'd1;
+      end
+      if (resolve) begin
+        head_wait <= 8'd0;
+      end else if (head_wait != 8'hFF) begin
+        head_wait <= head_wait + 8'd1;
+      end
       cycle    <= cycle + 32'd1;
       started  <= started + {3'd0, sort_start};
       resolved <= resolved + {3'd0, resolve};
@@ -129,6 +153,7 @@ module fu_formal_out_sva #(
       // words still being filled are written to the copy as well.
       if (presenting) begin
         current_bank  <= event_bank[resolved];
+        current_slot  <= event_slot[resolved];
         current_start <= event_start[resolved];
         for (word = 0; word < 32; word = word + 1) begin
           current_word[word] <= event_word[resolved][word];
@@ -141,6 +166,7 @@ module fu_formal_out_sva #(
         event_bank[started]  <= sort_descriptor[DESC_BANK_BIT];
         event_flags[started] <= sort_descriptor[DESC_FLAGS_LSB+:FLAG_WIDTH];
         event_count[started] <= sort_count;
+        event_slot[started]  <= allocate_slot;
       end
       fill_valid <= sort_index_valid;
       if (sort_index_valid) begin
@@ -241,9 +267,16 @@ module fu_formal_out_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       out_dropped |-> !link_free_q || head_age > head_deadline);
 
+  // An event whose deadline passes while an earlier one still waits is
+  // dropped once it is the oldest, so its bound runs from that cycle.
   a_resolved_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      unresolved != 0 |-> head_age <= head_deadline + 2);
+      unresolved != 0 |-> head_age <= head_deadline + RESOLVE_MARGIN
+                       || head_wait <= RESOLVE_MARGIN);
+
+  a_present_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      presenting |-> out_tdata[OUT_HEADER_DROPS_LSB+:OUT_HEADER_DROPS_WIDTH] == drops);
 
   a_present_when_due :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -269,12 +302,55 @@ module fu_formal_out_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       last_handshake |=> out_retire_bank == emitting_bank_q);
 
+  // ---------------------------------------------------------------------------
+  // Buffer slots
+  // ---------------------------------------------------------------------------
+  // The queue of fu_out takes a commit or drop one cycle before the ports
+  // show it, so the slots held are those of the events still queued there and
+  // of the event on the link.
+  wire [3:0] queue_first = resolved + {3'd0, resolve};
+  wire [3:0] queue_level = unresolved - {3'd0, resolve};
+  reg [3:0] slot_taken;
+  integer record;
+
+  always @(*) begin
+    slot_taken = 4'd0;
+    for (record = 0; record < EVENTS; record = record + 1) begin
+      if (4'(record - queue_first) < queue_level) begin
+        slot_taken[event_slot[record]] = 1'b1;
+      end
+    end
+    if (presenting) begin
+      slot_taken[event_slot[resolved]] = 1'b1;
+    end else if (emitting_valid) begin
+      slot_taken[current_slot] = 1'b1;
+    end
+  end
+
+  a_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) sort_start |-> !slot_taken[allocate_slot]);
+
+  reg [1:0] fill_slot_q1;
+  reg [1:0] fill_slot_q2;
+  reg [5:0] fill_position_q2;
+
+  always @(posedge clk) begin
+    fill_slot_q1     <= sort_start ? allocate_slot : event_slot[fill_event];
+    fill_slot_q2     <= fill_slot_q1;
+    fill_position_q2 <= fill_position_q;
+  end
+
+  a_slot_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_write_enable_s2 |-> buffer_write_address_s2[ENTRY_WIDTH+1:0]
+                                 == {fill_slot_q2, fill_position_q2[ENTRY_WIDTH-1:0]});
+
   a_write_while_filling :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_write_enable_s2 |-> $past(
       sort_index_valid, 2
   ));
 
-  wire unused_bits = &{1'b0, csr_config_bank0, csr_config_bank1, fill_position_q[5]};
+  wire unused_bits = &{1'b0, csr_config_bank0, csr_config_bank1, fill_position_q[5], fill_position_q2};
 
 endmodule
 

@@ -9,7 +9,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --allow-use-before-declare -I . fu_ram_1r1w.v fu_out.v fu_formal_out.sv --top fu_formal_out -G CANDIDATES=2 -G CHECK_STREAM=0 -G CHECK_ORDER=0
+read_slang --allow-use-before-declare -I . fu_ram_1r1w.v fu_out.v fu_formal_out.sv --top fu_formal_out -G CANDIDATES=2 -G CHECK_STREAM=0
 prep -top fu_formal_out
 memory_map
 opt -fast

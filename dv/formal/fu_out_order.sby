@@ -1,17 +1,17 @@
 # =============================================================================
 # fu_out_order.sby
-# Output event order, timing and slot ownership, bounded
+# Output event order, time and drops, by induction
 # =============================================================================
 [options]
-mode bmc
-depth 70
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang --allow-use-before-declare -I . fu_ram_1r1w.v fu_out.v fu_formal_out.sv --top fu_formal_out -G CANDIDATES=2 -G CHECK_STREAM=0 -G CHECK_FRAMING=0
-prep -top fu_formal_out
+read_slang --allow-use-before-declare -I . fu_ram_1r1w.v fu_out.v fu_formal_out_order.sv --top fu_formal_out_order
+prep -top fu_formal_out_order
 memory_map
 opt -fast
 
@@ -24,4 +24,4 @@ rtl/include/fu_fields.vh
 rtl/include/fu_descriptor.vh
 rtl/include/fu_schedule.vh
 rtl/include/fu_csr_map.vh
-dv/formal/fu_formal_out.sv
+dv/formal/fu_formal_out_order.sv

@@ -10,7 +10,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang --allow-use-before-declare -I . fu_ram_1r1w.v fu_out.v fu_formal_out.sv --top fu_formal_out -G CANDIDATES=4 -G CHECK_FRAMING=0 -G CHECK_ORDER=0
+read_slang --allow-use-before-declare -I . fu_ram_1r1w.v fu_out.v fu_formal_out.sv --top fu_formal_out -G CANDIDATES=4 -G CHECK_FRAMING=0
 prep -top fu_formal_out
 memory_map
 opt -fast
