@@ -82,7 +82,7 @@ test-unit:
 	bash dv/unit/run_unit_tests.sh $(BUILD)
 
 test-top:
-	bash dv/tests/run_suite.sh $(BUILD)
+	FU_JOBS=$(JOBS) bash dv/tests/run_suite.sh $(BUILD)
 
 test-reduced:
 	FU_SIZES="$(REDUCED:-G%=%)" FU_JOBS=$(JOBS) bash dv/tests/run_suite.sh $(BUILD)/reduced
