@@ -204,6 +204,24 @@ Wall time, build included     286 s
 Testbench build               137 s
 ============================= ==========================
 
+Gate-level run
+--------------
+
+``make gate`` runs ``dv/gate/run_gate.sh`` outside CI, after ``make pnr`` has written the layout flow's synthesized netlist of the reduced fu_top. It takes the final netlist of a fu_top layout where one exists. None exists, so it takes the synthesized netlist. It makes three checks, and a missing tool, model, netlist or report line fails it.
+
+The Verilator run takes ``dv/gate/fu_gate_cells.v`` in place of the platform's sequential cell models. The platform models build in Verilator, but there the table primitive of the asynchronous set and reset flip-flop differs from Icarus when one flip-flop feeds another in the same time step, and the netlist then fails from its first event. ``dv/gate/fu_gate_cell_check.v`` drives chains of three of every flip-flop and latch of the platform's sequential file, in Icarus with the platform's models and in Verilator with the project's. The two traces must agree in every value that the platform's model knows.
+
+The table below lists the checks and what each must show.
+
+==================== ================================================================================================
+Check                Pass condition
+==================== ================================================================================================
+Cell models          Both traces complete, every known value equal, at least 47 of 48 outputs known in each sample
+Top-level test       back_to_back_full in Verilator with the netlist and the RAM macro models, checked by the model
+Reset from X         In Icarus with the platform's models, out_tvalid, out_tlast, apb_pready, apb_pslverr and irq known
+                     in every cycle from reset, a CONFIG_ID read right, and the check failing with each forced to X
+==================== ================================================================================================
+
 Unit testbenches
 ================
 
