@@ -40,7 +40,7 @@ The proofs are listed below. Times are those of one run of ``dv/formal/run_forma
      - The close decision over five links, the older-ID discard and the close spacing of fu_in.
    * - fu_csr
      - fu_formal_csr.sv
-     - The busy count of each bank equals the events latched and not yet retired, so it never wraps. A configuration vector changes only after an error-free write to its bank while the bank was writable under the bank rules. A write to a bank that is not writable returns PSLVERR. A table RAM is written only by such a write. A table read of a busy bank never issues a RAM read and returns PSLVERR. PREADY comes only in the access phase and never in reset, PSLVERR only with PREADY, and read data is zero on error and on writes. Writes take no wait state. A read takes one, and a table read that goes to the RAM exactly two. The STATUS value and the busy error of a read come from the cycle before it completes. Enable, active bank and swap pending follow a model of the bank rules, and STATUS reads back that model.
+     - The busy count of each bank equals the events latched and not yet retired, so it never wraps. A configuration vector changes only with the edge that ends the first access cycle of an error-free write to its bank while the bank was writable under the bank rules. A write to a bank that is not writable returns PSLVERR. A table RAM is written only by such a write. A table read of a busy bank never issues a RAM read and returns PSLVERR. PREADY comes only in the access phase and never in reset, PSLVERR only with PREADY, and read data is zero on error and on writes. PREADY is low in the first access cycle of every transfer. A write takes one wait state, and its PSLVERR is the decision of its first access cycle. A read takes one, and a table read that goes to the RAM exactly two. The STATUS value and the busy error of a read come from the cycle before it completes. Enable, active bank and swap pending follow a model of the bank rules, and STATUS reads back that model.
      - prove, k-induction, depth 4
      - pass
      - 34 s

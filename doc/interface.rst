@@ -294,9 +294,9 @@ Whenever one event's words are held with ``out_tvalid`` high and ``out_tready`` 
 Event close
 ===========
 
-Each link keeps at most one complete frame that has not closed (pending). An event closes when all five links hold pending frames with the same event ID and the enable bit is set in cycle C. C is the cycle of the last word that completed the set. Any word from cycle C + 1 on belongs to the next frames. A header in cycle C on another link replaces that link's pending frame at once, so the set is not complete and no close happens. The close is accepted, or discarded, with the clock edge that ends cycle C + 3. The bank tag, a pending swap, the busy state and DISCARD_COUNT change at that edge. An APB write completing at or before that edge, and a read completing at or before the edge after it, see the state before the close.
+Each link keeps at most one complete frame that has not closed (pending). An event closes when all five links hold pending frames with the same event ID and the enable bit is set in cycle C. C is the cycle of the last word that completed the set. Any word from cycle C + 1 on belongs to the next frames. A header in cycle C on another link replaces that link's pending frame at once, so the set is not complete and no close happens. The close is accepted, or discarded, with the clock edge that ends cycle C + 3. The bank tag, a pending swap, the busy state and DISCARD_COUNT change at that edge. An APB access sampled in cycle C + 3 or earlier (section 8.1) sees the state before the close.
 
-The enable bit is sampled in cycle C only. A write completing in cycle C changes the bit at the edge that ends C, after the sample, so clearing the bit in cycle C or later never stops a close, and setting it in cycle C is too late for one.
+The enable bit is sampled in cycle C only. A write sampled in cycle C changes the bit at the edge that ends C, after the sample, so clearing the bit in cycle C or later never stops a close, and setting it in cycle C is too late for one.
 
 An event whose C is less than 63 cycles after the C of the previous accepted event is discarded whole. DISCARD_COUNT advances and the next accepted event flags DISCARD. The first close after reset is never discarded this way. The spacing counts across a period with the enable bit clear.
 
@@ -307,18 +307,18 @@ Configuration banks
 
 Every value that the datapath reads for an event sits in one of two configuration banks. The active bank is the bank of the event now arriving. At each accepted close the event is tagged with the active bank, and a pending swap then makes the other bank active for the next event. A bank is busy while any event tagged with it has not yet left the output or been dropped. An event retires with the clock edge after the one at which its last word is accepted or at which it is dropped. The busy state, EMPTY, EVENT_COUNT and DROP_COUNT change at that edge.
 
-The block is idle when the enable bit is clear, no event is in flight and no accepted close is under way. A close is under way from cycle C + 1 to cycle C + 3, before its effects at the edge that ends C + 3, so an APB access completing in those cycles never finds the block idle.
+The block is idle when the enable bit is clear, no event is in flight and no accepted close is under way. A close is under way from cycle C + 1 to cycle C + 3, before its effects at the edge that ends C + 3, so an APB access sampled in those cycles never finds the block idle.
 
-A write to a bank register or table returns PSLVERR and changes nothing unless the bank is writable. A bank is writable when the block is idle, or when it is neither the active bank nor busy and no swap is pending. An APB read of a table returns PSLVERR when the bank is busy in the cycle before the read completes. Register reads of either bank are always allowed.
+A write to a bank register or table returns PSLVERR and changes nothing unless the bank is writable. A bank is writable when the block is idle, or when it is neither the active bank nor busy and no swap is pending. An APB read of a table returns PSLVERR when the bank is busy in the cycle in which the read is sampled. Register reads of either bank are always allowed.
 
-While the block is idle, a swap request takes effect at once. Otherwise it stays pending until the next accepted close. Setting the enable bit, which is a write that changes ENABLE from 0 to 1, discards every open and pending frame, including a frame whose header is sampled at the edge that completes the enable write, and each link then waits for its next header. While the enable bit is clear, frames are tracked and no event closes. Framing errors found then still set the sticky bit and flag the first accepted event after enable.
+While the block is idle, a swap request takes effect at once. Otherwise it stays pending until the next accepted close. Setting the enable bit, which is a write that changes ENABLE from 0 to 1, discards every open and pending frame, including a frame whose header is sampled at the edge at which the enable write takes effect, and each link then waits for its next header. While the enable bit is clear, frames are tracked and no event closes. Framing errors found then still set the sticky bit and flag the first accepted event after enable.
 
 When two requests meet in one cycle the outcome is as follows.
 
-* An APB write and an accepted close in the same cycle: the write is checked against the state before the close. The outcome is the same as after it, because a close changes only the active bank, and only while a swap is pending, when every bank write is refused.
+* An APB write sampled in cycle C + 3 of an accepted close: the write is checked against the state before the close. The outcome is the same as after it, because a close changes only the active bank, and only while a swap is pending, when every bank write is refused.
 * A swap request and an accepted close in the same cycle: the swap is pending after that close and applies at the next one.
-* Clearing the enable bit in cycle C of an accepted close or later: the event closes. The block is not idle until the edge that ends C + 3, so a write to the active bank is refused and a swap request becomes pending. A swap completing in C + 1 or C + 2 applies at this close, and one completing in C + 3 at the next accepted close.
-* A write and the retire of the bank's last event in the same cycle: the write sees the bank busy and is refused.
+* Clearing the enable bit in cycle C of an accepted close or later: the event closes. The block is not idle until the edge that ends C + 3, so a write to the active bank is refused and a swap request becomes pending. A swap sampled in C + 1 or C + 2 applies at this close, and one sampled in C + 3 at the next accepted close. From one APB requester, a swap that follows a clear sampled in C is sampled in C + 3 or later, because transfers are sampled at least three cycles apart.
+* A write sampled in the cycle whose edge retires the bank's last event: the write sees the bank busy and is refused.
 
 Registers
 =========
@@ -326,7 +326,17 @@ Registers
 Access
 ------
 
-Registers are 32 bits wide at word-aligned addresses. A write completes with no wait state. A read completes with one wait state, or with two when it is a table read whose bank is not busy in its first access cycle, because that read goes to the table RAM. The data and PSLVERR of a read are registered in the cycle before it completes, so a read returns the state before the clock edge that precedes its completion. ``apb_pstrb`` selects the bytes of a register write, and bytes with a clear strobe keep their value. A table write needs strobes for every byte of the entry (byte 0 for LOGISTIC, bytes 0 and 1 for GAIN) and returns PSLVERR with no change otherwise. Unmapped addresses and addresses with bits 1:0 set return PSLVERR, and read data is zero then. Reserved bits read as zero. Writes to read-only registers are ignored and return no error. ``apb_pprot`` is ignored.
+Registers are 32 bits wide at word-aligned addresses. Every transfer is sampled in one cycle and completes in the next. ``apb_pready``, ``apb_pslverr`` and ``apb_prdata`` are driven from flops, so no path runs from an APB input to an APB output, and ``apb_pready`` is low in the first access cycle of every transfer. The timing of each kind of transfer is listed below, where A is the first access cycle.
+
+============================================ ========== =========== ============
+Transfer                                     Sampled in Wait states Completes in
+============================================ ========== =========== ============
+Write, accepted or refused                   A          1           A + 1
+Register read, or any read that errs in A    A          1           A + 1
+Table read whose bank is not busy in A       A + 1      2           A + 2
+============================================ ========== =========== ============
+
+A write is checked against the state of the cycle in which it is sampled and takes effect with the edge that ends that cycle, exactly once. A table read whose bank is not busy in A reads the table RAM in A, and it returns PSLVERR when the bank has become busy in A + 1. A read returns the state of the cycle in which it is sampled, which is the state before the clock edge that precedes its completion. Transfers from one requester are therefore sampled at least three cycles apart. ``apb_pstrb`` selects the bytes of a register write, and bytes with a clear strobe keep their value. A table write needs strobes for every byte of the entry (byte 0 for LOGISTIC, bytes 0 and 1 for GAIN) and returns PSLVERR with no change otherwise. Unmapped addresses and addresses with bits 1:0 set return PSLVERR, and read data is zero then. Reserved bits read as zero. Writes to read-only registers are ignored and return no error. ``apb_pprot`` is ignored.
 
 Control and status
 ------------------
@@ -421,7 +431,7 @@ Bit Name              Cause
 Sticky bit and counter timing
 -----------------------------
 
-Every sticky bit rises, and every counter advances, at a clock edge fixed by the port traffic. A change at the edge that ends cycle E is seen by an APB read completing in cycle E + 1 or later, and ``irq`` follows it from cycle E + 1. A W1C write to STICKY that completes in cycle E clears the bits set before that edge, so a bit that rises at the same edge stays set.
+Every sticky bit rises, and every counter advances, at a clock edge fixed by the port traffic. A change at the edge that ends cycle E is seen by an APB read sampled in cycle E + 1 or later, and ``irq`` follows it from cycle E + 1. A W1C write to STICKY sampled in cycle E clears the bits set before the edge that ends E, so a bit that rises at that edge stays set.
 
 The edges are given from the following cycles.
 
@@ -464,6 +474,6 @@ DISCARD_COUNT C + 3           C of the discarded close
 Reset
 =====
 
-``rst_n`` asserts asynchronously and is released through a two-stage synchronizer. When ``rst_n`` is first sampled high at edge R, the logic works from edge R + 2. Input words sampled at edges up to R + 1 are ignored, and no APB access completes before edge R + 2. A reset empties the pipeline, loses every event in flight and returns every register to its reset value. Table contents are kept.
+``rst_n`` asserts asynchronously and is released through a two-stage synchronizer. When ``rst_n`` is first sampled high at edge R, the logic works from edge R + 2. Input words sampled at edges up to R + 1 are ignored. No APB access is sampled before the cycle that ends at edge R + 2, and none completes before edge R + 3. A reset empties the pipeline, loses every event in flight and returns every register to its reset value. Table contents are kept.
 
 While the logic is in reset ``out_tvalid`` is low, ``apb_pready`` is low and input words are ignored. An APB access that is under way when the reset is released completes normally afterwards. After release each link discards words until its next header word, and the enable bit is clear.

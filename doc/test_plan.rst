@@ -85,15 +85,15 @@ The tests below exercise the three modes, the reserved mode, the configuration b
    * - mode_switch_all_orders
      - Back-to-back events through every ordered pair of modes, reserved mode included.
    * - bank_swap_back_to_back
-     - Swap requests completing from 40 cycles before to 62 cycles after a close, STATUS and CONTROL reads, and writes to the bank left by the swap while it is busy and once it is idle.
+     - Swap requests sampled from 40 cycles before to 62 cycles after a close, STATUS and CONTROL reads, and writes to the bank left by the swap while it is busy and once it is idle.
    * - bank_programming_idle
      - A reset after configuration, then both banks programmed while disabled and empty, and an immediate swap.
    * - apb_busy_banks
      - Reads and writes of every register and table of both banks in traffic, with busy, idle and active banks, partial strobes, unmapped and misaligned addresses.
    * - apb_retire_edge
-     - APB transfers completing on the edge at which an event retires and one edge later.
+     - APB transfers sampled in the cycle whose edge retires an event and in the cycle after it.
    * - apb_first_cycle_after_reset
-     - APB transfers completing at the first edge after each reset, and a transfer under way when the reset is released.
+     - APB transfers sampled in the first cycle after each reset, and a transfer under way when the reset is released.
    * - regs_header
      - The C register header compiled and run against the register map.
 
@@ -147,9 +147,9 @@ The tests below break the input contract, stall the sink and reset the block in 
    * - enable_mid_frame
      - The enable bit set while frames are open and pending.
    * - enable_close_offsets
-     - The enable bit cleared by a write completing in each cycle from C - 1 to C + 3 of a close, then set in each of those cycles with every frame a lone header in C, so the event closes exactly when the bit is set in C.
+     - The enable bit cleared by a write sampled in each cycle from C - 1 to C + 3 of a close, then set in each of those cycles with every frame a lone header in C, so the event closes exactly when the bit is set in C.
    * - enable_close_idle
-     - Enable cleared in C, then one swap request or one write to the active bank completing in C + 2 or C + 3, with no event in flight. The same accesses after enable is cleared in C - 1, where no close happens and the block is idle.
+     - Enable cleared in C, then one swap request or one write to the active bank sampled in C + 3, the earliest after the clear, or in C + 4, with no earlier event in flight. The same accesses sampled in C + 2 or C + 3 after enable is cleared in C - 1, where no close happens and the block is idle.
    * - sticky_rise_cycles
      - Every sticky bit raised alone with only its IRQ_ENABLE bit set, so the irq edge gives the cycle of the rise: capacity and range on an object link and on the vertex link, a lost and a replaced frame, a lone header in C after an open frame whose FRAMING goes to the next event, an older pending ID, a header-only event whose vertex header is the last word and the barrel events around it, stalls of SLACK and SLACK + 1 cycles, and drops. DISCARD_COUNT, DROP_COUNT and EVENT_COUNT are read in three cycles around each edge.
    * - reset_mid_traffic, reset_mid_traffic_seed2
@@ -280,7 +280,7 @@ The cover points below are concurrent cover properties in ``dv/tb/fu_tb_cover.sv
      - rst_n asserted while out_tvalid was high, and while a link word was valid
      - reset_mid_traffic, reset_near_close
    * - c_apb_first_cycle_after_reset
-     - An APB transfer completing at edge R + 2 after a reset
+     - An APB transfer completing at edge R + 3 after a reset, the earliest
      - apb_first_cycle_after_reset, reset_mid_traffic
 
 Stimulus cover points

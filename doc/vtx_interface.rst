@@ -196,9 +196,9 @@ Staging and active copies
 
 The configuration fields (QUALITY_MIN, PT_MIN, PT_CAP, WINDOW, VERTEX_MIN_SUM and OUTPUT_MODE of every output link) have a staging copy, written by APB, and an active copy, which the datapath reads. Writing CONTROL.COMMIT with one requests a commit. The commit copies the whole staging copy into the active copy with one edge, and COMMIT_PENDING then clears.
 
-A commit requested by a write that completes with the edge ending cycle W is pending from cycle W + 1. It applies with the first edge ending a cycle X > W in which either a close is accepted (X = C + 3) or the block is idle. The block is idle in cycle X when ENABLE is clear in cycles X - 3 to X and no event is in flight. An event is in flight from its accept edge to the edge ending C + L.
+A commit requested by a write that takes effect with the edge ending cycle W (section 8.1) is pending from cycle W + 1. It applies with the first edge ending a cycle X > W in which either a close is accepted (X = C + 3) or the block is idle. The block is idle in cycle X when ENABLE is clear in cycles X - 3 to X and no event is in flight. An event is in flight from its accept edge to the edge ending C + L.
 
-While a commit is pending, a write to a staging register returns PSLVERR and changes nothing, whatever its strobes. A second COMMIT write while one is pending is accepted and has no further effect, and so is a COMMIT write that completes with the edge at which the pending commit applies, which leaves nothing pending.
+While a commit is pending, a write to a staging register returns PSLVERR and changes nothing, whatever its strobes. A second COMMIT write while one is pending is accepted and has no further effect, and so is a COMMIT write that takes effect with the edge at which the pending commit applies, which leaves nothing pending.
 
 Which copy an event uses
 ------------------------
@@ -251,7 +251,16 @@ Registers
 Access
 ------
 
-Registers are 32 bits wide at word-aligned addresses. Every access completes with no wait state once the logic is out of reset. A read returns the register values of the cycle before the one in which ``apb_pready`` is high, which is its setup cycle unless the setup cycle was in reset. A write is checked against the state of its access cycle and takes effect with the edge ending that cycle. ``apb_pstrb`` selects the bytes of a write, and bytes with a clear strobe keep their value, so a write to CONTROL sets ENABLE or requests a commit only with byte 0 strobed. Unmapped addresses and addresses with bits 1:0 set return PSLVERR, and read data is zero then. Reserved bits read as zero, and writes to them are ignored. Writes to read-only registers are ignored and return no error. ``apb_pprot`` is ignored.
+Registers are 32 bits wide at word-aligned addresses. Every transfer is sampled in its first access cycle out of reset and completes in the next, with one wait state. ``apb_pready``, ``apb_pslverr`` and ``apb_prdata`` are driven from flops, so no path runs from an APB input to an APB output, and ``apb_pready`` is low in the first access cycle of every transfer. The timing of a transfer is listed below, where A is the first access cycle.
+
+=========== ========== =========== ============
+Transfer    Sampled in Wait states Completes in
+=========== ========== =========== ============
+Write       A          1           A + 1
+Read        A          1           A + 1
+=========== ========== =========== ============
+
+A read returns the register values of the cycle in which it is sampled, the cycle before the one in which ``apb_pready`` is high. A write is checked against the state of the cycle in which it is sampled and takes effect, exactly once, with the edge ending that cycle. Transfers from one requester are therefore sampled at least three cycles apart. ``apb_pstrb`` selects the bytes of a write, and bytes with a clear strobe keep their value, so a write to CONTROL sets ENABLE or requests a commit only with byte 0 strobed. Unmapped addresses and addresses with bits 1:0 set return PSLVERR, and read data is zero then. Reserved bits read as zero, and writes to them are ignored. Writes to read-only registers are ignored and return no error. ``apb_pprot`` is ignored.
 
 Register map
 ------------
@@ -344,11 +353,11 @@ When two requests meet on one resource or in one cycle, the outcome is as follow
 * Two tracks of one link in consecutive cycles hit one histogram word, or one bin. Both are added. The histogram performs one read-modify-write per cycle and per link with forwarding, so the order of arrival never matters.
 * A header reaches the histogram stage while tracks of the same link's previous frame are still being added. Those additions are cancelled when they are in the same bank, which is the case for a frame that did not close, and land when the close flipped the bank in between.
 * A COMMIT is pending and a close is accepted with the same edge. The commit applies with that edge and takes effect from the next event.
-* A COMMIT write completes with the accept edge of a close. The commit is pending after that edge and applies at the next accept edge or when the block is idle.
-* A staging write completes with the edge at which a pending commit applies. The write is checked against the state of its access cycle, so it returns PSLVERR and changes nothing.
-* ENABLE is cleared by a write that completes with the edge ending cycle C. ENABLE is still set in cycle C, so the event closes. A write that completes with the edge ending C - 1 stops the close.
+* A COMMIT write takes effect with the accept edge of a close. The commit is pending after that edge and applies at the next accept edge or when the block is idle.
+* A staging write is sampled in the cycle whose edge applies a pending commit. The write is checked against the state of that cycle, so it returns PSLVERR and changes nothing.
+* ENABLE is cleared by a write that takes effect with the edge ending cycle C. ENABLE is still set in cycle C, so the event closes. A write that takes effect with the edge ending C - 1 stops the close.
 * A STICKY clear and a set of the same bit with one edge. The bit stays set.
-* A register read while a counter or LAST register changes. The read returns the value of its setup cycle.
+* A register read while a counter or LAST register changes. The read returns the value of the cycle in which it is sampled.
 
 Reset
 =====

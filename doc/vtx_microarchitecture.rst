@@ -93,11 +93,11 @@ The histogram word is (b x 205) >> 10 and the lane b - 5 x word, both formed bet
 fu_vtx_csr
 ==========
 
-Every APB transfer completes without a wait state once its setup cycle is out of reset. The read data, the address check and a ``captured`` bit are registered at the end of the setup cycle, so the read multiplexer ends on a flop and ``apb_prdata`` and the address part of ``apb_pslverr`` leave flops. A transfer whose setup cycle fell in reset is captured in its first access cycle out of reset and completes one cycle later. ``apb_prdata`` is zero in every cycle that does not complete a read without error.
+Every APB transfer is sampled in its first access cycle out of reset and completes one cycle later, with one wait state. The sampling cycle registers the read data, the response bit ``response_ready`` and the error bit ``response_error``, so the read multiplexer, the address check and the write refusal end on flops, and ``apb_pready``, ``apb_pslverr`` and ``apb_prdata`` are flop outputs with no path from an APB input. ``response_ready`` also blocks a second sample in the completing cycle. ``apb_prdata`` is zero in every cycle that does not complete a read without error.
 
-A write is checked in its access cycle. It returns PSLVERR for an unmapped address, for a staging register while a commit is pending, and for WINDOW with byte 0 strobed and a value of 0 or above 4. An accepted write takes effect with the edge ending its access cycle.
+A write is checked in its first access cycle. It returns PSLVERR for an unmapped address, for a staging register while a commit is pending, and for WINDOW with byte 0 strobed and a value of 0 or above 4. An accepted write takes effect with the edge ending its first access cycle, one cycle before ``apb_pready``.
 
-The staging and active copies are each one configuration vector of 58 + 2 x OUTPUT_LINKS bits, and the active vector drives ``csr_*``. COMMIT_PENDING is set by the edge that completes the COMMIT write and clears with the edge that applies it. A commit applies in a cycle with ``in_accept`` high, or in an idle cycle. A cycle is idle when ENABLE and its three earlier values, held in a three-bit history, are clear and the in-flight count is zero. The in-flight count rises with ``in_accept`` and falls with ``out_event_done``, so an event counts from its accept edge to the edge ending C + L. At most two events are in flight at the 63-cycle spacing.
+The staging and active copies are each one configuration vector of 58 + 2 x OUTPUT_LINKS bits, and the active vector drives ``csr_*``. COMMIT_PENDING is set by the edge at which the COMMIT write takes effect and clears with the edge that applies it. A commit applies in a cycle with ``in_accept`` high, or in an idle cycle. A cycle is idle when ENABLE and its three earlier values, held in a three-bit history, are clear and the in-flight count is zero. The in-flight count rises with ``in_accept`` and falls with ``out_event_done``, so an event counts from its accept edge to the edge ending C + L. At most two events are in flight at the 63-cycle spacing.
 
 The STICKY bits are set by ``in_error_capacity``, ``in_error_range``, ``in_error_framing`` and ``in_discard`` in their pulse cycles, and by ``out_event_flags`` with ``out_event_done`` for HIST_SATURATE and NO_VERTEX. A set with the same edge as a W1C clear wins. EVENT_COUNT and the LAST registers change with ``out_event_done``, and DISCARD_COUNT with ``in_discard``.
 

@@ -129,9 +129,9 @@ The tests below cover the staging and active copies and the ENABLE rules.
    * - Test
      - What it covers
    * - vtx_commit_edges
-     - COMMIT writes completing in each cycle from C - 1 to C + 3.
+     - COMMIT writes taking effect in each cycle from C - 1 to C + 3.
    * - vtx_commit_absorbed
-     - A second COMMIT write, and a staging write, completing with the accept edge or the idle edge at which a pending commit applies, and in the cycles next to it.
+     - A second COMMIT write, and a staging write, taking effect with the accept edge or the idle edge at which a pending commit applies, and in the cycles next to it.
    * - vtx_review_commit_fields
      - A COMMIT pending while an event closes, for each configuration field, with tracks in the cycles right after the close.
    * - vtx_idle_commit

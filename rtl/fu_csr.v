@@ -120,8 +120,8 @@ module fu_csr #(
   // Access decision
   // ---------------------------------------------------------------------------
   reg table_wait;
-  reg read_done;
-  reg read_error;
+  reg response_ready;
+  reg response_error;
 
   wire table_read = hit_table & ~apb_pwrite;
   wire gain_strobes = (apb_pstrb[1:0] == 2'b11);
@@ -132,26 +132,29 @@ module fu_csr #(
   wire error = ~mapped | refuse_write | refuse_strobe | refuse_read;
   wire needs_wait = mapped & table_read & ~target_busy;
 
-  // Reads complete from registered data and error, one cycle after the cycle
-  // that decides them. Writes complete in their first access cycle.
-  assign apb_pready  = rst_n & access_phase & (apb_pwrite | read_done);
-  assign apb_pslverr = apb_pready & (apb_pwrite ? error : read_error);
+  // A write takes effect at the edge that ends its first access cycle, and a
+  // read is captured there or, from a table RAM, one cycle later. PREADY and
+  // PSLVERR follow from flops in the next cycle.
+  assign apb_pready  = response_ready;
+  assign apb_pslverr = response_error;
 
-  wire complete = apb_pready;
-  wire write_commit = complete & apb_pwrite & ~error;
-  wire read_access = access_phase & ~apb_pwrite & ~read_done;
+  wire request = access_phase & ~response_ready;
+  wire write_sample = request & apb_pwrite;
+  wire write_commit = write_sample & ~error;
+  wire read_access = request & ~apb_pwrite;
   wire issue_table_read = read_access & needs_wait & ~table_wait;
   wire read_capture = read_access & (~needs_wait | table_wait);
+  wire response_capture = write_sample | read_capture;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_wait <= 1'b0;
-      read_done  <= 1'b0;
-      read_error <= 1'b0;
+      table_wait     <= 1'b0;
+      response_ready <= 1'b0;
+      response_error <= 1'b0;
     end else begin
-      table_wait <= issue_table_read;
-      read_done  <= read_capture;
-      read_error <= read_capture & error;
+      table_wait     <= issue_table_read;
+      response_ready <= response_capture;
+      response_error <= response_capture & error;
     end
   end
 

@@ -152,14 +152,14 @@ module fu_vtx_csr #(
   // ---------------------------------------------------------------------------
   // Transfer timing
   // ---------------------------------------------------------------------------
-  // Read data and the address check are captured at the end of the setup
-  // cycle. An access whose setup cycle fell in reset is captured in its first
-  // cycle out of reset and completes one cycle later.
-  reg captured;
-  reg address_error;
+  // A transfer is decided in its first access cycle, where a write takes
+  // effect and read data are captured, and completes from flops one cycle
+  // later.
+  reg response_ready;
+  reg response_error;
   reg commit_pending;
 
-  wire capture = apb_psel & (~apb_penable | ~captured);
+  wire sample = apb_psel & apb_penable & ~response_ready;
   wire [DATA_WIDTH-1:0] strobe_mask = {
     {8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}
   };
@@ -167,19 +167,20 @@ module fu_vtx_csr #(
   wire window_bad = apb_pstrb[0] & ((window_value == {VTX_WINDOW_WIDTH{1'b0}})
                                   | (window_value > WINDOW_MAXIMUM));
   wire write_refused = (hit_staging & commit_pending) | (hit_window & window_bad);
+  wire refused = ~mapped | (apb_pwrite & write_refused);
 
-  assign apb_pready  = apb_psel & apb_penable & captured;
-  assign apb_pslverr = apb_pready & (address_error | (apb_pwrite & write_refused));
+  assign apb_pready  = response_ready;
+  assign apb_pslverr = response_error;
 
-  wire write_done = apb_pready & apb_pwrite & ~address_error & ~write_refused;
+  wire write_accept = sample & apb_pwrite & ~refused;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      captured      <= 1'b0;
-      address_error <= 1'b0;
+      response_ready <= 1'b0;
+      response_error <= 1'b0;
     end else begin
-      captured      <= apb_psel & ~apb_pready;
-      address_error <= capture & ~mapped;
+      response_ready <= sample;
+      response_error <= sample & refused;
     end
   end
 
@@ -189,7 +190,7 @@ module fu_vtx_csr #(
   reg [ENABLE_HISTORY-1:0] enable_history;
   reg [FLIGHT_WIDTH-1:0] flight_count;
 
-  wire write_control = write_done & hit_control & apb_pstrb[0];
+  wire write_control = write_accept & hit_control & apb_pstrb[0];
   wire commit_request = write_control & apb_pwdata[VTX_CONTROL_COMMIT_BIT];
   wire empty = (flight_count == {FLIGHT_WIDTH{1'b0}});
   wire idle = ~csr_enable & ~(|enable_history) & empty;
@@ -257,7 +258,7 @@ module fu_vtx_csr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staging <= CONFIG_RESET;
-    end else if (write_done) begin
+    end else if (write_accept) begin
       if (hit_select) begin
         staging[CONFIG_QUALITY_LSB+:VTX_QUALITY_WIDTH] <=
             select_written[VTX_SELECT_QUALITY_LSB+:VTX_QUALITY_WIDTH];
@@ -310,7 +311,7 @@ module fu_vtx_csr #(
   reg [VTX_FLAG_WIDTH-1:0] irq_enable;
 
   wire [VTX_FLAG_WIDTH-1:0] sticky_set;
-  wire [VTX_FLAG_WIDTH-1:0] sticky_clear = (write_done & hit_sticky)
+  wire [VTX_FLAG_WIDTH-1:0] sticky_clear = (write_accept & hit_sticky)
                                          ? apb_pwdata[VTX_FLAG_WIDTH-1:0]
                                            & strobe_mask[VTX_FLAG_WIDTH-1:0]
                                          : {VTX_FLAG_WIDTH{1'b0}};
@@ -330,7 +331,7 @@ module fu_vtx_csr #(
       irq_enable <= {VTX_FLAG_WIDTH{1'b0}};
     end else begin
       sticky <= (sticky & ~sticky_clear) | sticky_set;
-      if (write_done && hit_irq_enable) begin
+      if (write_accept && hit_irq_enable) begin
         irq_enable <= (irq_enable & ~strobe_mask[VTX_FLAG_WIDTH-1:0])
                     | (apb_pwdata[VTX_FLAG_WIDTH-1:0] & strobe_mask[VTX_FLAG_WIDTH-1:0]);
       end
@@ -415,7 +416,7 @@ module fu_vtx_csr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_prdata <= {DATA_WIDTH{1'b0}};
-    end else if (capture && !apb_pwrite) begin
+    end else if (sample && !apb_pwrite) begin
       apb_prdata <= read_value;
     end else begin
       apb_prdata <= {DATA_WIDTH{1'b0}};

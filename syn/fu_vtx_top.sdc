@@ -18,6 +18,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # -----------------------------------------------------------------------------
 # Ports
 # -----------------------------------------------------------------------------
+# apb_pready, apb_pslverr and apb_prdata leave flops, so no combinational
+# path runs from an APB input to an APB output and the two port budgets
+# never add up on one APB path.
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -max $input_delay_maximum -clock clk $data_inputs

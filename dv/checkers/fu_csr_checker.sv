@@ -7,8 +7,11 @@ module fu_csr_checker (
     input logic       rst_n,
     input logic       apb_psel,
     input logic       apb_penable,
+    input logic       apb_pwrite,
     input logic       apb_pready,
     input logic       apb_pslverr,
+    input logic       write_sample,
+    input logic       write_commit,
     input logic       in_bank_latch,
     input logic       in_closing,
     input logic       out_retire,
@@ -37,6 +40,40 @@ module fu_csr_checker (
     @(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready;
   endproperty
   assert property (error_with_ready);
+
+  // The first access cycle only samples, so every transfer waits at least once
+  property first_access_waits;
+    @(posedge clk) disable iff (!rst_n) apb_psel && !apb_penable |=> !apb_pready;
+  endproperty
+  assert property (first_access_waits);
+
+  property write_one_wait;
+    @(posedge clk) disable iff (!rst_n) apb_psel && !apb_penable && apb_pwrite |=> ##1 apb_pready;
+  endproperty
+  assert property (write_one_wait);
+
+  property ready_one_cycle;
+    @(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready;
+  endproperty
+  assert property (ready_one_cycle);
+
+  // A write takes effect once, in the cycle before its OKAY response
+  property write_sampled_before_ready;
+    @(posedge clk) disable iff (!rst_n) write_sample |-> !apb_pready;
+  endproperty
+  assert property (write_sampled_before_ready);
+
+  property write_commit_completes;
+    @(posedge clk) disable iff (!rst_n) write_commit |=> apb_pready && !apb_pslverr;
+  endproperty
+  assert property (write_commit_completes);
+
+  property write_okay_committed;
+    @(posedge clk) disable iff (!rst_n) apb_pready && apb_pwrite && !apb_pslverr |-> $past(
+        write_commit
+    );
+  endproperty
+  assert property (write_okay_committed);
 
   property table_read_completes;
     @(posedge clk) disable iff (!rst_n) issue_table_read |=> ##1 apb_pready;
@@ -102,8 +139,11 @@ bind fu_csr fu_csr_checker u_checker (
     .rst_n                     (rst_n),
     .apb_psel                  (apb_psel),
     .apb_penable               (apb_penable),
+    .apb_pwrite                (apb_pwrite),
     .apb_pready                (apb_pready),
     .apb_pslverr               (apb_pslverr),
+    .write_sample              (write_sample),
+    .write_commit              (write_commit),
     .in_bank_latch             (in_bank_latch),
     .in_closing                (in_closing),
     .out_retire                (out_retire),

@@ -206,7 +206,16 @@ module fu_formal_csr #(
   wire        target_writable = target1 ? writable1 : writable0;
   wire        target_busy = target1 ? busy1 : busy0;
   wire        done = apb_pready;
-  wire        swap_request = done & ~apb_pslverr & control_write & apb_pwdata[1];
+
+  // An access phase that follows a setup phase or a reset starts a transfer.
+  // A write takes effect at the end of that cycle and completes one later.
+  wire        first_access = access & ~(access_q & reset_q);
+  wire        write_first = first_access & apb_pwrite;
+  wire        table_strobes = gain_table ? (apb_pstrb[1:0] == 2'b11) : apb_pstrb[0];
+  wire        write_refused = bank_write & (~target_writable | (table_entry & ~table_strobes));
+  wire        write_error = ~mapped | write_refused;
+  wire        write_ok = rst_n & write_first & ~write_error;
+  wire        swap_request = write_ok & control_write & apb_pwdata[1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,7 +223,7 @@ module fu_formal_csr #(
       model_active  <= 1'b0;
       model_pending <= 1'b0;
     end else begin
-      if (done && !apb_pslverr && control_write) begin
+      if (write_ok && control_write) begin
         model_enable <= apb_pwdata[0];
       end
       if (swap_request && idle) begin
@@ -233,23 +242,26 @@ module fu_formal_csr #(
   // ---------------------------------------------------------------------------
   // Previous configuration and write permission
   // ---------------------------------------------------------------------------
-  reg  [CFG_WIDTH-1:0] config0_q;
-  reg  [CFG_WIDTH-1:0] config1_q;
-  reg                  write0_allowed_q;
-  reg                  write1_allowed_q;
-  reg                  table_issued_q;
-  reg                  table_second_q;
-  reg                  target_busy_q;
-  reg  [          4:0] status_q;
-
-  // An access phase that follows a setup phase or a reset starts a transfer
-  wire                 first_access = access & ~(access_q & reset_q);
+  reg [CFG_WIDTH-1:0] config0_q;
+  reg [CFG_WIDTH-1:0] config1_q;
+  reg                 write0_allowed_q;
+  reg                 write1_allowed_q;
+  reg                 table_issued_q;
+  reg                 table_second_q;
+  reg                 target_busy_q;
+  reg [          4:0] status_q;
+  reg                 write_first_q;
+  reg                 write_error_q;
+  reg                 write_refused_q;
 
   always @(posedge clk) begin
     config0_q        <= csr_config_bank0;
     config1_q        <= csr_config_bank1;
-    write0_allowed_q <= rst_n & done & ~apb_pslverr & bank_write & ~target1 & writable0;
-    write1_allowed_q <= rst_n & done & ~apb_pslverr & bank_write & target1 & writable1;
+    write0_allowed_q <= write_ok & bank_write & ~target1;
+    write1_allowed_q <= write_ok & bank_write & target1;
+    write_first_q    <= rst_n & write_first;
+    write_error_q    <= write_error;
+    write_refused_q  <= write_refused;
     table_issued_q   <= rst_n & first_access & table_read & ~target_busy;
     table_second_q   <= rst_n & access & table_issued_q;
     target_busy_q    <= target_busy;
@@ -292,28 +304,28 @@ module fu_formal_csr #(
   assert property (@(posedge clk) first_cycle || !rst_n || !reset_q
                    || csr_config_bank1 == config1_q || write1_allowed_q);
 
+  // The response of a write is the decision of its first access cycle
   a_refused_write_errors :
-  assert property (@(posedge clk) !done || !bank_write || target_writable || apb_pslverr);
+  assert property (@(posedge clk) !done || !apb_pwrite || !write_refused_q || apb_pslverr);
 
-  a_allowed_write_accepted :
-  assert property (@(posedge clk) !done || !bank_write || !target_writable || apb_pslverr
-                   == (table_entry && !(gain_table ? (apb_pstrb[1:0] == 2'b11) : apb_pstrb[0])));
+  a_write_response :
+  assert property (@(posedge clk) !done || !apb_pwrite || apb_pslverr == write_error_q);
 
   a_gain0_write :
   assert property (@(posedge clk) !rst_n || !u_csr.u_gain_bank0.write_enable
-                   || (done && !apb_pslverr && bank_write && !target1 && writable0));
+                   || (write_ok && bank_write && !target1));
 
   a_gain1_write :
   assert property (@(posedge clk) !rst_n || !u_csr.u_gain_bank1.write_enable
-                   || (done && !apb_pslverr && bank_write && target1 && writable1));
+                   || (write_ok && bank_write && target1));
 
   a_logistic0_write :
   assert property (@(posedge clk) !rst_n || !u_csr.u_logistic_bank0.write_enable
-                   || (done && !apb_pslverr && bank_write && !target1 && writable0));
+                   || (write_ok && bank_write && !target1));
 
   a_logistic1_write :
   assert property (@(posedge clk) !rst_n || !u_csr.u_logistic_bank1.write_enable
-                   || (done && !apb_pslverr && bank_write && target1 && writable1));
+                   || (write_ok && bank_write && target1));
 
   // ---------------------------------------------------------------------------
   // Table reads of a busy bank
@@ -350,11 +362,14 @@ module fu_formal_csr #(
   a_write_reads_zero :
   assert property (@(posedge clk) !done || !apb_pwrite || apb_prdata == 32'd0);
 
-  a_write_no_wait :
-  assert property (@(posedge clk) !rst_n || !access || !apb_pwrite || apb_pready);
+  a_first_access_waits :
+  assert property (@(posedge clk) !first_access || !apb_pready);
 
-  a_read_first_waits :
-  assert property (@(posedge clk) !first_access || apb_pwrite || !apb_pready);
+  a_write_one_wait :
+  assert property (@(posedge clk) !rst_n || !access || !write_first_q || apb_pready);
+
+  a_write_only_first :
+  assert property (@(posedge clk) !rst_n || !access || !apb_pwrite || first_access || write_first_q);
 
   a_read_one_wait :
   assert property (@(posedge clk) !rst_n || !access || first_access || apb_pwrite || table_issued_q

@@ -74,7 +74,17 @@ module fu_formal_csr_sva (
   wire        writable1 = idle || (!model_active && !model_pending && !busy1);
   wire        target_writable = target1 ? writable1 : writable0;
   wire        target_busy = target1 ? busy1 : busy0;
-  wire        swap_request = done && !apb_pslverr && control_write && apb_pwdata[1];
+  wire        table_strobes = gain_table ? (apb_pstrb[1:0] == 2'b11) : apb_pstrb[0];
+  wire        write_refused = bank_write && (!target_writable || (table_entry && !table_strobes));
+  wire        write_error = !mapped || write_refused;
+  reg         access_q;
+
+  // An access phase that follows a setup phase or a reset starts a transfer.
+  // A write takes effect at the end of that cycle and completes one later.
+  wire        first_access = access && !access_q;
+  wire        write_first = first_access && apb_pwrite;
+  wire        write_ok = write_first && !write_error;
+  wire        swap_request = write_ok && control_write && apb_pwdata[1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,7 +98,7 @@ module fu_formal_csr_sva (
                          - {3'd0, out_retire && !out_retire_bank};
       flight1 <= flight1 + {3'd0, in_bank_latch && model_active}
                          - {3'd0, out_retire && out_retire_bank};
-      if (done && !apb_pslverr && control_write) begin
+      if (write_ok && control_write) begin
         model_enable <= apb_pwdata[0];
       end
       if (swap_request && idle) begin
@@ -104,29 +114,31 @@ module fu_formal_csr_sva (
     end
   end
 
-  reg        write0_allowed_q;
-  reg        write1_allowed_q;
-  reg        access_q;
-  reg        table_issued_q;
-  reg        table_second_q;
-  reg        target_busy_q;
-  reg  [4:0] status_q;
-
-  // An access phase that follows a setup phase or a reset starts a transfer
-  wire       first_access = access && !access_q;
+  reg       write0_allowed_q;
+  reg       write1_allowed_q;
+  reg       write_first_q;
+  reg       write_error_q;
+  reg       table_issued_q;
+  reg       table_second_q;
+  reg       target_busy_q;
+  reg [4:0] status_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write0_allowed_q <= 1'b0;
       write1_allowed_q <= 1'b0;
+      write_first_q    <= 1'b0;
+      write_error_q    <= 1'b0;
       access_q         <= 1'b0;
       table_issued_q   <= 1'b0;
       table_second_q   <= 1'b0;
       target_busy_q    <= 1'b0;
       status_q         <= 5'd0;
     end else begin
-      write0_allowed_q <= done && !apb_pslverr && bank_write && !target1 && writable0;
-      write1_allowed_q <= done && !apb_pslverr && bank_write && target1 && writable1;
+      write0_allowed_q <= write_ok && bank_write && !target1;
+      write1_allowed_q <= write_ok && bank_write && target1;
+      write_first_q    <= write_first;
+      write_error_q    <= write_error;
       access_q         <= access;
       table_issued_q   <= first_access && table_read && !target_busy;
       table_second_q   <= access && table_issued_q;
@@ -175,19 +187,17 @@ module fu_formal_csr_sva (
       csr_config_bank1
   ) |-> write1_allowed_q);
 
+  // The response of a write is the decision of its first access cycle
   a_refused_write_errors :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done && bank_write && !target_writable |-> apb_pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n) write_first && write_refused |=> apb_pslverr);
 
-  a_allowed_write_accepted :
+  a_write_response :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done && bank_write && target_writable
-      |-> apb_pslverr == (table_entry && !(gain_table ? (apb_pstrb[1:0] == 2'b11) : apb_pstrb[0])));
+      done && apb_pwrite |-> write_first_q && apb_pslverr == write_error_q);
 
   a_table_write_writable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_gain || write_logistic
-      |-> done && !apb_pslverr && bank_write && target_bank == target1 && target_writable);
+      write_gain || write_logistic |-> write_ok && bank_write && target_bank == target1);
 
   // ---------------------------------------------------------------------------
   // Table reads of a busy bank
@@ -207,29 +217,40 @@ module fu_formal_csr_sva (
   // ---------------------------------------------------------------------------
   // APB completion
   // ---------------------------------------------------------------------------
+  // The response flops hold the simulator's initial values until the reset
+  // acts, which is after the first edge when the reset starts low, so the
+  // checks that hold in reset as well begin at the second edge.
+  reg powered;
+
+  initial powered = 1'b0;
+
+  always @(posedge clk) begin
+    powered <= 1'b1;
+  end
+
   a_ready_in_access :
-  assert property (@(posedge clk) apb_pready |-> access);
+  assert property (@(posedge clk) disable iff (!powered) apb_pready |-> access);
 
   a_ready_not_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready);
+  assert property (@(posedge clk) disable iff (!powered) !rst_n |-> !apb_pready);
 
   a_error_with_ready :
-  assert property (@(posedge clk) apb_pslverr |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!powered) apb_pslverr |-> apb_pready);
 
   a_unmapped_errors :
   assert property (@(posedge clk) disable iff (!rst_n) done && !mapped |-> apb_pslverr);
 
   a_error_reads_zero :
-  assert property (@(posedge clk) apb_pslverr |-> apb_prdata == 32'd0);
+  assert property (@(posedge clk) disable iff (!powered) apb_pslverr |-> apb_prdata == 32'd0);
 
   a_write_reads_zero :
-  assert property (@(posedge clk) done && apb_pwrite |-> apb_prdata == 32'd0);
+  assert property (@(posedge clk) disable iff (!powered) done && apb_pwrite |-> apb_prdata == 32'd0);
 
-  a_write_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access && apb_pwrite |-> apb_pready);
+  a_first_access_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) first_access |-> !apb_pready);
 
-  a_read_first_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) first_access && !apb_pwrite |-> !apb_pready);
+  a_write_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) write_first |=> apb_pready);
 
   a_read_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n)

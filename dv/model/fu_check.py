@@ -193,7 +193,7 @@ class Checker:
     def run(self):
         model = self.model
         cycles = self.cycles
-        self.sample_reads()
+        self.sample_transfers()
         order = sorted(cycles)
         if order and cycles[order[0]].reset != 0:
             self.fail(None, "log: rst_n is not asserted at the first edge")
@@ -256,15 +256,15 @@ class Checker:
             if entry.apb is not None:
                 self.check_apb(cycle, entry.apb, expect)
 
-    def sample_reads(self):
-        """Move each read to the edge before its completion, where its data and PSLVERR are taken."""
+    def sample_transfers(self):
+        """Move each transfer to the edge before its completion, where it is decided."""
         for cycle in sorted(self.cycles):
             entry = self.cycles[cycle]
-            if entry.apb is None or entry.apb[0]:
+            if entry.apb is None:
                 continue
             sample = self.cycles.setdefault(cycle - 1, Cycle())
             if sample.apb is not None:
-                self.fail(None, "apb cycle %d: read completes one cycle after another transfer" % cycle)
+                self.fail(None, "apb cycle %d: transfer completes one cycle after another transfer" % cycle)
                 continue
             sample.apb = entry.apb
             entry.apb = None
@@ -273,7 +273,7 @@ class Checker:
         write, address, data, strobes, error = seen
         name = "%s %04x" % ("W" if write else "R", address)
         if expect is None:
-            self.fail(None, "apb cycle %d: %s completed while in reset" % (cycle, name))
+            self.fail(None, "apb cycle %d: %s decided while in reset" % (cycle, name))
             return
         if error != expect.error:
             self.fail(None, "apb cycle %d: %s pslverr %d, expected %d" % (cycle, name, error, expect.error))

@@ -958,7 +958,7 @@ class FuModel:
             self.sticky |= self.sticky_sets.pop(edge)
 
     def sticky_value(self, cycle):
-        """STICKY as read by an access completing at `cycle`."""
+        """STICKY as sampled by a read decided in `cycle`."""
         self.sticky_rise(cycle - 1)
         return self.sticky
 
@@ -989,7 +989,7 @@ class FuModel:
 
     # APB
     def apb_access(self, cycle, write, address, data, strobes):
-        """Expected completion of an APB transfer at `cycle` and its deferred write."""
+        """Expected response of an APB transfer decided in `cycle`, and its write."""
         expect = ApbExpect(write=write, address=address)
         action = None
         if address & 3:
@@ -1319,7 +1319,7 @@ class FuModel:
         """Step the model over clock edge `cycle`.
 
         words: {link: (tdata, tlast)} sampled with tvalid at this edge
-        apb:   (write, address, data, strobes) of a transfer completing here, or None
+        apb:   (write, address, data, strobes) of a transfer decided here, or None
         Returns (handshake, tvalid, present, apb_expect); handshake is
         (tdata, tlast, record) or None, apb_expect is None when in reset.
         """

@@ -348,7 +348,7 @@ class CheckerTimingTest(unittest.TestCase):
     def check(self, irq_cycle):
         lines = ["0 RESET 0", "0 READY 1", "5 RESET 1",
                  "10 APB W 000c 000007ff f 0",
-                 "12 APB W 0000 00000001 f 0",
+                 "13 APB W 0000 00000001 f 0",
                  "20 IN track 8000000000000004 1",
                  "21 IN track 8000000000000005 1",
                  "%d IRQ 1" % irq_cycle,

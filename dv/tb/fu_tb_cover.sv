@@ -302,6 +302,6 @@ module fu_tb_cover (
   cover property (@(posedge clk) previous_rst_n && link_active && !rst_n);
   c_apb_first_cycle_after_reset :
   cover property (@(posedge clk)
-      apb_done && rst_n && cycles_after_release == 3'd2 && previous_rst_n);
+      apb_done && rst_n && cycles_after_release == 3'd3 && previous_rst_n);
 
 endmodule

@@ -340,7 +340,7 @@ def recipe_bank_swap_back_to_back(builder):
     distinct_modes(builder.banks[0], 0)
     distinct_modes(builder.banks[1], 1)
     builder.banks[1]["offsets"] = dict(builder.banks[0]["offsets"])
-    # Swap requests complete from well before to well after the close that
+    # Swap requests are sampled from well before to well after the close that
     # the request meets, the close itself included.
     offsets = (-40, -5, -2, -1, 0, 1, 2, 3, 4, 10, 40, 59, 61, 62)
     for round_number, offset in enumerate(offsets):
@@ -376,7 +376,7 @@ def reset_and_program(builder, event, banks, offset, length):
     actions.append(read(ADDRESS_STATUS))
     for text in actions:
         event.apb.append((release + 3, text))
-    return len(actions)
+    return transfer_cycles(actions)
 
 
 def recipe_bank_programming_idle(builder):
@@ -388,12 +388,12 @@ def recipe_bank_programming_idle(builder):
     distinct_modes(programmed[0], 0)
     distinct_modes(programmed[1], 1)
     programmed[1]["gain"] = [256 + 3 * (entry % 8) for entry in range(GAIN_ENTRIES)]
-    # About 2,300 transfers of two cycles before the enable
-    gap = 5200
+    # About 2,300 transfers of three cycles before the enable
+    gap = 7400
     first = builder.new_event(gap)
     first.quiet = gap - 50
-    writes = reset_and_program(builder, first, programmed, -(gap - 20), 6)
-    assert 2 * writes + 40 < gap - 60
+    cycles = reset_and_program(builder, first, programmed, -(gap - 20), 6)
+    assert cycles + 40 < gap - 60
     encode_event(rng, first, content_for_mode(rng, MODE_BARREL), programmed[1], MODE_BARREL)
     for index in range(builder.parameter("events", 12)):
         mode = index % 3
@@ -451,15 +451,13 @@ def map_edge_actions(rng):
 
 
 def transfer_cycles(actions):
+    """Cycles of back-to-back transfers, the setup cycle included."""
     total = 0
     for text in actions:
         kind, address = text.split()[:2]
         offset = int(address, 16) & 0x3FFF
         table = int(address, 16) >= 0x4000 and offset >= 0x400
-        if kind == "W":
-            total += 2
-        else:
-            total += 4 if table else 3
+        total += 4 if kind == "R" and table else 3
     return total
 
 
@@ -514,9 +512,9 @@ def recipe_apb_retire_edge(builder):
     distinct_modes(builder.banks[1], 1)
     latency = 296
     gap = 500
-    # (setup offset from the close, transfer). A write completes one cycle
-    # after its setup. A read, a table read of a busy bank too, takes its data
-    # and PSLVERR then and completes one cycle later.
+    # (setup offset from the close, transfer). A transfer is sampled one cycle
+    # after its setup, where a write takes effect and a read, a table read of a
+    # busy bank too, takes its data and PSLVERR, and completes one cycle later.
     probes = [
         (latency - 1, read(ADDRESS_STATUS)),
         (latency, read(ADDRESS_STATUS)),
@@ -588,7 +586,7 @@ def recipe_apb_first_cycle_after_reset(builder):
             follow += [write(address, data) for address, data in values]
         follow += [write(ADDRESS_IRQ_ENABLE, STICKY_ALL), write(ADDRESS_CONTROL, CONTROL_ENABLE)]
         event.apb += [(start + 1, text) for text in follow]
-        assert start + 2 * len(follow) + 10 < -60
+        assert start + transfer_cycles(follow) + 10 < -60
         mode = round_number % 3
         encode_event(rng, event, content_for_mode(rng, mode), builder.banks[0], mode)
     for index in range(3):

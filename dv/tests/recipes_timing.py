@@ -25,9 +25,10 @@ ENABLE_OFFSET = -77
 # Enable written around the close
 # -----------------------------------------------------------------------------
 def recipe_enable_close_offsets(builder):
-    """Enable cleared, then set, by writes completing in C - 1 to C + 3.
+    """Enable cleared, then set, by writes sampled in C - 1 to C + 3.
 
-    A write placed at APB offset k completes at the edge that ends C + k + 1.
+    A write placed at APB offset k is sampled in C + k + 1 and takes effect at
+    the edge that ends that cycle.
     """
     rng = builder.rng
     add(builder, random_content(rng, FULL_COUNTS))
@@ -56,29 +57,31 @@ def recipe_enable_close_offsets(builder):
 def recipe_enable_close_idle(builder):
     """A swap request or a write to the active bank after enable is cleared in C.
 
-    The block is not idle from C + 1 to C + 3 of an accepted close, so a swap
-    completing in C + 2 applies at this close, one completing in C + 3 at the
-    next close, and a write to the active bank is refused. With enable cleared
-    in C - 1 there is no close, and the same accesses find the block idle.
+    The block is not idle from C + 1 to C + 3 of an accepted close, and a
+    transfer after a clear sampled in C is sampled in C + 3 or later. A swap
+    sampled in C + 3 applies at the next close, as one in C + 4 does while the
+    event is in flight, and a write to the active bank is refused. With enable
+    cleared in C - 1 there is no close, and the same accesses sampled in C + 2
+    or C + 3 find the block idle.
     """
     rng = builder.rng
     active = 0
     add(builder, random_content(rng, FULL_COUNTS))
     for access in ("swap", "write"):
         for closes in (True, False):
-            for completion in (2, 3):
+            for sample in ((3, 4) if closes else (2, 3)):
                 # the events before have left, so only this close keeps the block busy
                 event = add(builder, random_content(rng, MODERATE_COUNTS), PROBE_GAP)
                 event.quiet = PROBE_QUIET
                 event.closes = closes
                 apb_write(event, -1 if closes else -2, ADDRESS_CONTROL, 0)
                 if access == "swap":
-                    apb_write(event, completion - 1, ADDRESS_CONTROL, CONTROL_SWAP)
+                    apb_write(event, sample - 1, ADDRESS_CONTROL, CONTROL_SWAP)
                     if not closes:
                         active ^= 1
                 else:
-                    apb_write(event, completion - 1, BANK_BASES[active] + BANK_SLACK, builder.banks[active]["slack"])
-                apb_read(event, completion + 1, ADDRESS_STATUS)
+                    apb_write(event, sample - 1, BANK_BASES[active] + BANK_SLACK, builder.banks[active]["slack"])
+                apb_read(event, sample + 2, ADDRESS_STATUS)
                 apb_write(event, 20, ADDRESS_CONTROL, CONTROL_ENABLE)
                 for _ in range(2):
                     after = add(builder, random_content(rng, FULL_COUNTS), 80)

@@ -29,6 +29,7 @@ EVENT_INTERVAL = 63
 LATENCY        = 84
 RESET_CYCLES   = 8
 RELEASE_EDGES  = 2
+TRANSFER       = 3
 
 CONTROL        = 0x000
 STATUS         = 0x004
@@ -132,12 +133,12 @@ class Scenario:
 
     def write_next(self, address, data, strobes=0xF):
         cycle = self.apb_cursor
-        self.apb_cursor += 2
+        self.apb_cursor += TRANSFER
         return self.write(cycle, address, data, strobes)
 
     def read_next(self, address):
         cycle = self.apb_cursor
-        self.apb_cursor += 2
+        self.apb_cursor += TRANSFER
         return self.read(cycle, address)
 
     def configure(self, fields=None, enable=True, irq=True):
@@ -248,7 +249,7 @@ class Scenario:
             out.append("R %d %d" % (cycle, length))
         previous = 0
         for cycle, kind, address, data, strobes in sorted(self.apb, key=lambda entry: entry[0]):
-            if cycle < previous + 2:
+            if cycle < previous + TRANSFER:
                 raise ValueError("APB transfer at cycle %d overlaps the one at cycle %d" % (cycle, previous))
             if cycle <= RESET_CYCLES:
                 raise ValueError("APB transfer at cycle %d is inside the first reset" % cycle)

@@ -13,7 +13,7 @@ from recipes_vtx import distinct_config, peak_event, random_event_links, stage
 # COMMIT absorbed by the edge that applies a pending commit
 # -----------------------------------------------------------------------------
 def recipe_commit_absorbed(s):
-    """A second COMMIT, or a staging write, completing with the accept or idle edge that applies a commit."""
+    """A second COMMIT, or a staging write, taking effect with the accept or idle edge that applies a commit."""
     rng = s.rng
     s.configure(distinct_config(rng))
     # Accept edge C + 3 of the next close, and its two neighbours
@@ -27,10 +27,10 @@ def recipe_commit_absorbed(s):
             s.write(next_close + offset, CONTROL, ENABLE | COMMIT)
         else:
             s.write(next_close + offset, WINDOW, rng.randint(1, 4))
-        s.read(next_close + offset + 2, STATUS)
-        s.read(next_close + offset + 4, CONTROL)
-        s.write(next_close + offset + 6, PT_CAP, rng.choice((50, 300, 0xFFFF)))
-        s.read(next_close + offset + 8, ACTIVE_OFFSET + WINDOW)
+        s.read(next_close + offset + 3, STATUS)
+        s.read(next_close + offset + 6, CONTROL)
+        s.write(next_close + offset + 9, PT_CAP, rng.choice((50, 300, 0xFFFF)))
+        s.read(next_close + offset + 12, ACTIVE_OFFSET + WINDOW)
         s.event(random_event_links(s, occupancy=12))
         s.event(random_event_links(s, occupancy=12), gap=EVENT_INTERVAL + 20)
 
@@ -43,12 +43,12 @@ def recipe_commit_absorbed(s):
         s.write(clear, CONTROL, 0)
         idle_edge = clear + 4
         s.write(idle_edge + offset, CONTROL, COMMIT)
-        s.read(idle_edge + offset + 2, STATUS)
-        s.write(idle_edge + offset + 4, WINDOW, rng.randint(1, 4))
-        s.read(idle_edge + offset + 6, ACTIVE_OFFSET + PT_CAP)
-        s.read(idle_edge + offset + 8, CONTROL)
-        s.write(idle_edge + offset + 10, CONTROL, ENABLE)
-        s.last_close = idle_edge + offset + 14
+        s.read(idle_edge + offset + 3, STATUS)
+        s.write(idle_edge + offset + 6, WINDOW, rng.randint(1, 4))
+        s.read(idle_edge + offset + 9, ACTIVE_OFFSET + PT_CAP)
+        s.read(idle_edge + offset + 12, CONTROL)
+        s.write(idle_edge + offset + 15, CONTROL, ENABLE)
+        s.last_close = idle_edge + offset + 19
     s.event(random_event_links(s, occupancy=12))
 
 
@@ -56,7 +56,7 @@ def recipe_commit_absorbed(s):
 # Words and older-ID discards at the ENABLE edge
 # -----------------------------------------------------------------------------
 def recipe_enable_set_edge(s):
-    """ENABLE set by a write completing in cycle E, with flag-raising words around E.
+    """ENABLE set by a write taking effect with the edge ending cycle E, with flag-raising words around E.
 
     Variant "words" puts on the ports in cycle `when` a header on an open
     frame, a header on a pending frame, an out-of-range word and a word past
@@ -103,7 +103,7 @@ def recipe_enable_set_edge(s):
         _, next_close = s.event(random_event_links(s, occupancy=6, quality=15), gap=EVENT_INTERVAL + 14,
                                 start=max(when, enable_edge) + 1)
         s.read(next_close + LATENCY + 2, STICKY)
-        s.write(next_close + LATENCY + 4, STICKY, STICKY_ALL)
+        s.write(next_close + LATENCY + 5, STICKY, STICKY_ALL)
         s.last_close = next_close + 8
     s.event(random_event_links(s, occupancy=6, quality=15))
 
@@ -163,10 +163,10 @@ def recipe_last_registers(s):
         if index % 5 == 4:
             tracks = tracks[:2]
         _, close = s.event(peak_event(s, tracks))
-        # The read in C + L + 1 returns the values before the update, the later ones after it
+        # The read sampled in C + L returns the values before the update, the later ones after it
         edge = close + LATENCY
-        s.read(edge - 1, rng.choice(last_registers))
-        for offset, address in zip((1, 3, 5, 7, 9), (rng.choice(last_registers),)
+        s.read(edge - 3, rng.choice(last_registers))
+        for offset, address in zip((0, 3, 6, 9, 12), (rng.choice(last_registers),)
                                    + tuple(rng.sample(last_registers, 4))):
             s.read(edge + offset, address)
 

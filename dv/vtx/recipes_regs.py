@@ -118,7 +118,7 @@ def check_with_model(s, expectations):
 # Recipe
 # -----------------------------------------------------------------------------
 def recipe_regs_header(s):
-    """The transfers of regs_header.c two cycles apart from the first cycle after reset."""
+    """The transfers of regs_header.c three cycles apart from the first cycle after reset."""
     s.apb_cursor = RESET_CYCLES + RELEASE_EDGES + 2
     expectations = {}
     for tokens in header_program():

@@ -112,7 +112,7 @@ def recipe_review_capacity_exact(s):
         close = previous + EVENT_INTERVAL + 10
         exact_event(s, s.new_id(), previous + 1, close, links, 0)
         s.read(close + 90, STICKY)
-        s.write(close + 92, STICKY, 0x3F)
+        s.write(close + 93, STICKY, 0x3F)
 
 
 # -----------------------------------------------------------------------------
@@ -142,7 +142,7 @@ def recipe_review_id_wrap(s):
 # ENABLE cleared on and around the close
 # -----------------------------------------------------------------------------
 def recipe_review_enable_clear_close(s):
-    """ENABLE cleared by a write completing with the edges ending C - 1, C and C + 1, then set again."""
+    """ENABLE cleared by a write taking effect with the edges ending C - 1, C and C + 1, then set again."""
     rng = s.rng
     s.configure({WINDOW: 2})
     for offset in (0, -1, 1, 0, -1):
@@ -151,7 +151,7 @@ def recipe_review_enable_clear_close(s):
         close = previous + EVENT_INTERVAL
         closes = offset >= 0
         exact_event(s, s.new_id(), previous + 1, close, links, rng.randrange(TRACK_LINKS), accepted=closes)
-        # the write completes with the edge ending close + offset
+        # the write takes effect with the edge ending close + offset
         s.write(close + offset, CONTROL, 0)
         s.read(close + 10, STATUS)
         s.write(close + 20, CONTROL, ENABLE)
@@ -215,7 +215,7 @@ def recipe_review_framing_at_accept(s):
         close = new_close
         s.last_close = close
         s.read(close + 30, STICKY)
-        s.write(close + 32, STICKY, 0x3F)
+        s.write(close + 33, STICKY, 0x3F)
 
 
 RECIPES = {

@@ -6,7 +6,8 @@
 from gen_vtx_cases import (ACTIVE_OFFSET, COMMIT, CONFIG_ID, CONTROL, DISCARD_COUNT, ENABLE, EVENT_COUNT,
                            EVENT_INTERVAL, IRQ_ENABLE, LAST_EVENT, LAST_SUM0, LAST_SUM1, LAST_VERTEX, LATENCY,
                            LINK_TRACKS, OUTPUT_MODE, PT_CAP, READABLE, RELEASE_EDGES, RESET_CYCLES, STATUS, STICKY,
-                           STICKY_ALL, TRACK_LINKS, TRACK_SELECT, VERTEX_MIN_SUM, WINDOW, bin_z0, header, track)
+                           STICKY_ALL, TRACK_LINKS, TRACK_SELECT, TRANSFER, VERTEX_MIN_SUM, WINDOW, bin_z0, header,
+                           track)
 
 STAGING = (TRACK_SELECT, PT_CAP, WINDOW, VERTEX_MIN_SUM, OUTPUT_MODE)
 STATUS_READS = (STATUS, STICKY, EVENT_COUNT, DISCARD_COUNT, LAST_EVENT, LAST_VERTEX, LAST_SUM0, LAST_SUM1, CONTROL)
@@ -56,13 +57,13 @@ def status_reads(s, close, offsets=(5, 40, LATENCY + 1)):
 
 
 def stage(s, cycle, fields, commit=True):
-    """Staging writes from cycle on, two cycles apart, then a COMMIT."""
+    """Staging writes from cycle on, one transfer apart, then a COMMIT."""
     for address, value in fields.items():
         s.write(cycle, address, value)
-        cycle += 2
+        cycle += TRANSFER
     if commit:
         s.write(cycle, CONTROL, ENABLE | COMMIT)
-        cycle += 2
+        cycle += TRANSFER
     return cycle
 
 
@@ -447,17 +448,22 @@ def recipe_status_edges(s):
         for address in (STATUS, EVENT_COUNT, LAST_EVENT):
             _, close = s.event(random_event_links(s, occupancy=6))
             s.read(close + offset, address)
-            s.read(close + offset + 2, address)
-            s.last_close = close + LATENCY + 4
-    # IDLE follows ENABLE clear in X - 3 to X
+            s.read(close + offset + TRANSFER, address)
+            s.last_close = close + LATENCY + 6
+    # IDLE follows ENABLE clear in X - 3 to X, so a clear with the edge ending
+    # X is not idle in X + 3 and idle in X + 4
     _, close = s.event(random_event_links(s, occupancy=6))
-    s.write(close + LATENCY + 4, CONTROL, 0)
-    for offset in range(6, 16, 2):
-        s.read(close + LATENCY + offset, STATUS)
-    s.write(close + LATENCY + 20, CONTROL, ENABLE)
-    for offset in range(22, 30, 2):
-        s.read(close + LATENCY + offset, STATUS)
-    s.last_close = close + LATENCY + 30
+    base = close + LATENCY
+    s.write(base + 4, CONTROL, 0)
+    s.read(base + 7, STATUS)
+    s.write(base + 10, CONTROL, ENABLE)
+    s.write(base + 13, CONTROL, 0)
+    for offset in range(17, 27, TRANSFER):
+        s.read(base + offset, STATUS)
+    s.write(base + 29, CONTROL, ENABLE)
+    for offset in range(32, 41, TRANSFER):
+        s.read(base + offset, STATUS)
+    s.last_close = base + 42
     s.event(random_event_links(s, occupancy=6))
 
 
@@ -516,7 +522,7 @@ def distinct_config(rng):
 
 
 def recipe_commit_edges(s):
-    """COMMIT writes completing in each cycle from C - 1 to C + 3."""
+    """COMMIT writes taking effect with the edges ending C - 1 to C + 3."""
     rng = s.rng
     s.configure(distinct_config(rng))
     for round_index in range(s.parameter("rounds", 2)):
@@ -525,7 +531,7 @@ def recipe_commit_edges(s):
             next_close = close + EVENT_INTERVAL
             stage(s, close + 8, distinct_config(rng), commit=False)
             s.write(next_close + offset, CONTROL, ENABLE | COMMIT)
-            s.read(next_close + offset + 2, STATUS)
+            s.read(next_close + offset + TRANSFER, STATUS)
             s.event(random_event_links(s, occupancy=20))
             s.event(random_event_links(s, occupancy=20), gap=EVENT_INTERVAL + 30)
             s.read(s.last_close + 6, ACTIVE_OFFSET + WINDOW)
@@ -594,7 +600,7 @@ def recipe_reset_mid_traffic(s):
         s.read(release + 4, EVENT_COUNT)
         s.apb_cursor = release + RELEASE_EDGES + 6
         s.write(s.apb_cursor, IRQ_ENABLE, STICKY_ALL)
-        s.write(s.apb_cursor + 2, CONTROL, ENABLE)
+        s.write(s.apb_cursor + TRANSFER, CONTROL, ENABLE)
         s.apb_cursor += 8
         s.last_close = max(s.apb_cursor, close + LATENCY + 4)
         # a frame that started in reset is ignored up to its next header
@@ -610,10 +616,10 @@ def recipe_apb_after_reset(s):
     rng = s.rng
     # After the initial reset the logic works from edge RESET_CYCLES + 2.
     s.read(RESET_CYCLES + 1, STATUS)
-    s.write(RESET_CYCLES + 3, IRQ_ENABLE, 0x15)
-    s.read(RESET_CYCLES + 5, IRQ_ENABLE)
-    s.write(RESET_CYCLES + 7, CONTROL, ENABLE)
-    s.apb_cursor = RESET_CYCLES + 12
+    s.write(RESET_CYCLES + 4, IRQ_ENABLE, 0x15)
+    s.read(RESET_CYCLES + 7, IRQ_ENABLE)
+    s.write(RESET_CYCLES + 10, CONTROL, ENABLE)
+    s.apb_cursor = RESET_CYCLES + 15
     for index, access in enumerate((0, 1, 2, 3, 4, 1, 2, 0)):
         _, close = s.event(random_event_links(s, occupancy=8))
         reset_cycle = close + LATENCY + 4 + rng.randint(0, 10)
@@ -625,10 +631,10 @@ def recipe_apb_after_reset(s):
             s.read(release + access, address)
         else:
             s.write(release + access, address, rng.getrandbits(32) & 0x1E | 1)
-        s.read(release + access + 2, address)
+        s.read(release + access + TRANSFER, address)
         s.write(release + 12, IRQ_ENABLE, STICKY_ALL)
-        s.write(release + 14, CONTROL, ENABLE)
-        s.last_close = release + 16
+        s.write(release + 15, CONTROL, ENABLE)
+        s.last_close = release + 18
     s.event(random_event_links(s, occupancy=8))
 
 
@@ -685,13 +691,12 @@ def recipe_registers(s):
     s.apb_cursor += 200
     _, close = s.event(random_event_links(s, occupancy=5))
     for offset in range(1, 8):
-        s.read(close + 2 * offset, STATUS if offset % 2 else CONTROL)
-    s.write(close + 20, WINDOW, 4)
-    s.read(close + 22, WINDOW)
-    s.read(close + 24, ACTIVE_OFFSET + TRACK_SELECT)
-    for offset in range(LATENCY - 4, LATENCY + 6):
-        if offset % 2 == 0:
-            s.read(close + offset, rng.choice((STATUS, EVENT_COUNT, LAST_EVENT, LAST_VERTEX, LAST_SUM0, LAST_SUM1)))
+        s.read(close + TRANSFER * offset, STATUS if offset % 2 else CONTROL)
+    s.write(close + 24, WINDOW, 4)
+    s.read(close + 27, WINDOW)
+    s.read(close + 30, ACTIVE_OFFSET + TRACK_SELECT)
+    for offset in range(LATENCY - 4, LATENCY + 6, TRANSFER):
+        s.read(close + offset, rng.choice((STATUS, EVENT_COUNT, LAST_EVENT, LAST_VERTEX, LAST_SUM0, LAST_SUM1)))
     s.apb_cursor = close + LATENCY + 10
     for address in READABLE:
         s.read_next(address)
@@ -702,7 +707,7 @@ def recipe_sticky_irq(s):
     rng = s.rng
     s.configure({VERTEX_MIN_SUM: 100}, irq=False)
     s.write(s.apb_cursor, IRQ_ENABLE, 0x01)
-    s.apb_cursor += 2
+    s.apb_cursor += TRANSFER
     for round_index in range(s.parameter("rounds", 12)):
         links = random_event_links(s, occupancy=8, quality=15)
         victim = rng.randrange(TRACK_LINKS)
@@ -722,10 +727,10 @@ def recipe_sticky_irq(s):
             links = empty_links()
         _, close = s.event(links, extra=extra, gap=40 if bit == 3 else EVENT_INTERVAL)
         s.write(close + LATENCY + 6, IRQ_ENABLE, 1 << ((round_index + 1) % 6) | 1 << bit)
-        s.read(close + LATENCY + 8, STICKY)
-        s.write(close + LATENCY + 10, STICKY, rng.choice((0x3F, 1 << bit, 0x2A)), rng.choice((0x1, 0x0, 0xF)))
-        s.read(close + LATENCY + 12, STICKY)
-        s.last_close = close + LATENCY + 14
+        s.read(close + LATENCY + 9, STICKY)
+        s.write(close + LATENCY + 12, STICKY, rng.choice((0x3F, 1 << bit, 0x2A)), rng.choice((0x1, 0x0, 0xF)))
+        s.read(close + LATENCY + 15, STICKY)
+        s.last_close = close + LATENCY + 17
     # a clear on the edge that sets RANGE: the bit stays set
     s.write(s.last_close + 2, STICKY, 0x3F)
     s.last_close += 6
@@ -735,9 +740,9 @@ def recipe_sticky_irq(s):
     for cycle, data, _ in s.beats[0]:
         if data >> 50 & 1 and not data >> 63:
             range_cycle = cycle
-    for offset in (2, 4, 6, 8):
+    for offset in (2, 5, 8, 11):
         if range_cycle + offset < close - 1 or range_cycle + offset > close + 1:
-            s.write(range_cycle + offset, STICKY, 0x3F) if offset % 4 == 2 else s.read(range_cycle + offset, STICKY)
+            s.write(range_cycle + offset, STICKY, 0x3F) if offset % 6 == 2 else s.read(range_cycle + offset, STICKY)
     s.event(random_event_links(s, occupancy=2))
 
 
@@ -839,7 +844,7 @@ def recipe_review_commit_fields(s):
             s.emitted += 1
             s.last_close = next_close
             s.read(close_k + 4, ACTIVE_OFFSET + address)
-            s.read(close_k + 6, STATUS)
+            s.read(close_k + 7, STATUS)
 
 
 # -----------------------------------------------------------------------------

@@ -373,8 +373,8 @@ static unsigned staging_address(unsigned offset) { return offset; }
 
 static unsigned active_address(unsigned offset) { return FU_VTX_ACTIVE(offset); }
 
-/* Transfers are two cycles apart, so a read right after a write sees the
- * state of the cycle after the write's edge. */
+/* Transfers are three cycles apart, so a read right after a write sees the
+ * state of the third cycle after the write's edge. */
 static void sweep_commit(void) {
   unsigned reset_values[COUNT(staging_regs)];
   unsigned values[COUNT(staging_regs)];
@@ -384,14 +384,14 @@ static void sweep_commit(void) {
 
   for (unsigned index = 0; index < COUNT(staging_regs); index++) reset_values[index] = staging_regs[index].reset;
 
-  /* Idle commit, pending for one cycle */
+  /* Idle commit, applied before the next transfer */
   stage_values(values, &window, 1);
   check_copy(active_address, reset_values, FU_VTX_WINDOW_RESET);
   write_reg(FU_VTX_CONTROL, FU_VTX_CONTROL_COMMIT_MASK, 0xE);
   read_check(FU_VTX_CONTROL, 0);
   check_copy(active_address, reset_values, FU_VTX_WINDOW_RESET);
   write_reg(FU_VTX_CONTROL, FU_VTX_CONTROL_COMMIT_MASK, 0x1);
-  read_check(FU_VTX_CONTROL, FU_VTX_CONTROL_COMMIT_MASK);
+  read_check(FU_VTX_CONTROL, 0);
   read_check(FU_VTX_STATUS, FU_VTX_STATUS_EMPTY_MASK | FU_VTX_STATUS_IDLE_MASK);
   check_copy(active_address, values, window);
   check_copy(staging_address, values, window);
@@ -424,8 +424,8 @@ static void sweep_commit(void) {
   /* ENABLE cleared with the edge ending cycle X, idle from X + 4 on, where
    * the commit applies */
   write_reg(FU_VTX_CONTROL, 0, 0xF);
-  read_check(FU_VTX_CONTROL, FU_VTX_CONTROL_COMMIT_MASK);
   read_check(FU_VTX_STATUS, FU_VTX_STATUS_COMMIT_PENDING_MASK | FU_VTX_STATUS_EMPTY_MASK);
+  read_check(FU_VTX_CONTROL, 0);
   read_check(FU_VTX_STATUS, FU_VTX_STATUS_EMPTY_MASK | FU_VTX_STATUS_IDLE_MASK);
   check_copy(active_address, next, next_window);
 }
@@ -454,8 +454,6 @@ static void sweep_events(void) {
   }
   write_reg(FU_VTX_WINDOW, FU_VTX_FIELD_PREP(FU_VTX_WINDOW_VALUE, FU_VTX_WINDOW_MINIMUM), 0xF);
   write_reg(FU_VTX_CONTROL, FU_VTX_CONTROL_COMMIT_MASK, 0xF);
-  read_check(FU_VTX_STATUS,
-             FU_VTX_STATUS_COMMIT_PENDING_MASK | FU_VTX_STATUS_EMPTY_MASK | FU_VTX_STATUS_IDLE_MASK);
   read_check(FU_VTX_STATUS, FU_VTX_STATUS_EMPTY_MASK | FU_VTX_STATUS_IDLE_MASK);
   check_copy(active_address, reset_values, FU_VTX_WINDOW_MINIMUM);
   write_reg(FU_VTX_IRQ_ENABLE, FU_VTX_IRQ_ENABLE_MASK, 0xF);

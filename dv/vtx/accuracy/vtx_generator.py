@@ -20,6 +20,7 @@ OUTPUT_LINKS   = 3
 EVENT_INTERVAL = 63
 LATENCY        = 84
 RESET_CYCLES   = 8
+TRANSFER       = 3
 
 PT_LSB_GEV     = 0.25
 Z0_LIMIT       = 511
@@ -208,8 +209,8 @@ def configuration_actions(settings, first_cycle):
         (OUTPUT_MODE, settings.output_mode),
         (CONTROL, CONTROL_COMMIT),
     ]
-    actions = [(first_cycle + 2 * index, address, data) for index, (address, data) in enumerate(writes)]
-    cycle = first_cycle + 2 * len(writes) + 4
+    actions = [(first_cycle + TRANSFER * index, address, data) for index, (address, data) in enumerate(writes)]
+    cycle = first_cycle + TRANSFER * len(writes) + 4
     actions.append((cycle, CONTROL, CONTROL_ENABLE))
     return actions, cycle
 

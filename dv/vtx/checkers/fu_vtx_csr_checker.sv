@@ -15,6 +15,8 @@ module fu_vtx_csr_checker #(
     input wire [                           31:0] apb_prdata,
     input wire                                   apb_pready,
     input wire                                   apb_pslverr,
+    input wire                                   sample,
+    input wire                                   write_accept,
     input wire                                   hit_staging,
     input wire                                   in_accept,
     input wire                                   out_event_done,
@@ -44,8 +46,18 @@ module fu_vtx_csr_checker #(
   // ---------------------------------------------------------------------------
   // APB handshake
   // ---------------------------------------------------------------------------
+  // The response flops hold the simulator's initial values until the reset
+  // acts, which is after the first edge when the reset starts low.
+  reg powered;
+
+  initial powered = 1'b0;
+
+  always @(posedge clk) begin
+    powered <= 1'b1;
+  end
+
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready);
+  assert property (@(posedge clk) disable iff (!powered) !rst_n |-> !apb_pready);
 
   a_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({apb_pready, apb_pslverr}));
@@ -63,10 +75,30 @@ module fu_vtx_csr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(apb_pready && !apb_pwrite) |-> apb_prdata == '0);
 
-  // Zero wait states once the setup cycle was out of reset
-  a_no_wait_state :
+  // One wait state once the setup cycle was out of reset, because the first
+  // access cycle only samples the transfer
+  a_first_access_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !apb_penable |=> !apb_pready);
+
+  a_one_wait_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apb_psel && !apb_penable |=> !apb_penable || apb_pready);
+      apb_psel && !apb_penable |=> ##1 !apb_penable || apb_pready);
+
+  a_ready_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready);
+
+  // A write takes effect once, in the cycle before its OKAY response
+  a_sample_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sample |-> !apb_pready);
+
+  a_write_accept_completes :
+  assert property (@(posedge clk) disable iff (!rst_n) write_accept |=> apb_pready && !apb_pslverr);
+
+  a_write_okay_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pready && apb_pwrite && !apb_pslverr |-> $past(
+      write_accept
+  ));
 
   // ---------------------------------------------------------------------------
   // Commit
@@ -87,7 +119,7 @@ module fu_vtx_csr_checker #(
 
   a_staging_refused_while_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apb_pready && apb_pwrite && hit_staging && commit_pending |-> apb_pslverr);
+      sample && apb_pwrite && hit_staging && commit_pending |=> apb_pslverr);
 
   a_flight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) flight_count <= 2'd2);
@@ -112,7 +144,7 @@ module fu_vtx_csr_checker #(
 
   c_staging_refused :
   cover property (@(posedge clk) disable iff (!rst_n)
-      apb_pready && apb_pwrite && hit_staging && commit_pending);
+      sample && apb_pwrite && hit_staging && commit_pending);
 
   c_two_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) flight_count == 2'd2);

@@ -245,8 +245,8 @@ module fu_vtx_csr_cover (
     input wire                      rst_n,
     input wire                      apb_pwrite,
     input wire                      apb_pready,
-    input wire                      apb_pslverr,
-    input wire                      address_error,
+    input wire                      sample,
+    input wire                      mapped,
     input wire                      hit_staging,
     input wire                      hit_window,
     input wire                      window_bad,
@@ -311,20 +311,20 @@ module fu_vtx_csr_cover (
 
   // Staging write refused, pending
   c_refused_pending :
-  cover property (@(posedge clk) disable iff (!rst_n) apb_pslverr && apb_pwrite && hit_staging && commit_pending);
+  cover property (@(posedge clk) disable iff (!rst_n) sample && apb_pwrite && hit_staging && commit_pending);
 
   // Staging write refused at apply
   c_refused_at_apply :
   cover property (@(posedge clk) disable iff (!rst_n)
-      apb_pslverr && apb_pwrite && hit_staging && commit_apply);
+      sample && apb_pwrite && hit_staging && commit_apply);
 
   // WINDOW value refused
   c_refused_window :
-  cover property (@(posedge clk) disable iff (!rst_n) apb_pslverr && apb_pwrite && hit_window && window_bad);
+  cover property (@(posedge clk) disable iff (!rst_n) sample && apb_pwrite && hit_window && window_bad);
 
   // Unmapped address
   c_address_error :
-  cover property (@(posedge clk) disable iff (!rst_n) apb_pslverr && address_error);
+  cover property (@(posedge clk) disable iff (!rst_n) sample && !mapped);
 
   // Access completes after reset
   c_access_after_reset :

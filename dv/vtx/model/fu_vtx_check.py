@@ -185,26 +185,40 @@ class Checker:
             (seen >> 43) & 0x7FFFF, expected & 0xFFFF, (expected >> 16) & 3, flag_text((expected >> 18) & 0x3F),
             (expected >> 24) & 0x7FFFF, (expected >> 43) & 0x7FFFF)
 
+    def sample_transfers(self):
+        """Move each transfer to its first access cycle, the one before it completes."""
+        for cycle in sorted(self.cycles):
+            entry = self.cycles[cycle]
+            if entry.apb is None:
+                continue
+            sample = self.cycles.setdefault(cycle - 1, Cycle())
+            if sample.apb is not None:
+                self.fail(None, "apb cycle %d: transfer completes one cycle after another transfer" % cycle)
+                continue
+            sample.apb = entry.apb
+            entry.apb = None
+
     def check_apb(self, cycle, seen, expect, active_release):
         write, address, data, strobes, error, setup = seen
         name = "%s %s" % ("write" if write else "read", register_name(address))
+        completion = cycle + 1
         if expect is None:
-            self.fail(None, "apb cycle %d: %s completed while the logic is in reset" % (cycle, name))
+            self.fail(None, "apb cycle %d: %s decided while the logic is in reset" % (completion, name))
             return
         self.apb_checked += 1
-        if active_release is not None and setup >= active_release and cycle != setup + 1:
-            self.fail(None, "apb cycle %d: %s set up in cycle %d took %d wait states"
-                      % (cycle, name, setup, cycle - setup - 1))
+        if active_release is not None and setup >= active_release and completion != setup + 2:
+            self.fail(None, "apb cycle %d: %s set up in cycle %d took %d wait states, expected 1"
+                      % (completion, name, setup, completion - setup - 1))
         if error != expect.error:
             self.fail(None, "apb cycle %d: %s data %08x strobes %x pslverr %d, expected %d%s"
-                      % (cycle, name, data, strobes, error, expect.error,
+                      % (completion, name, data, strobes, error, expect.error,
                          " (%s)" % expect.note if expect.note else ""))
             return
         if write:
             return
         expected = 0 if expect.error else expect.data
         if data != expected:
-            self.fail(None, "apb cycle %d: %s returned %08x, expected %08x" % (cycle, name, data, expected))
+            self.fail(None, "apb cycle %d: %s returned %08x, expected %08x" % (completion, name, data, expected))
 
     def run(self):
         model = self.model
@@ -212,6 +226,7 @@ class Checker:
         reset = 0
         irq = None
         irq_failed = False
+        self.sample_transfers()
         last = self.end if self.end is not None else (max(cycles) if cycles else 0)
         for cycle in range(last + 1):
             entry = cycles.get(cycle) or Cycle()

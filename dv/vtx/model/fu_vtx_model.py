@@ -360,8 +360,8 @@ class VtxModel:
     """Cycle model of fu_vtx_top, stepped once per clock cycle.
 
     step(cycle, rst_n, words, apb) takes the port values of one cycle and
-    returns what the outputs show in that cycle and the expected completion
-    of an APB transfer in it, then applies the edge that ends the cycle.
+    returns what the outputs show in that cycle and the expected response
+    of an APB transfer decided in it, then applies the edge that ends the cycle.
     """
 
     def __init__(self, sizes=None):
@@ -403,7 +403,6 @@ class VtxModel:
         self.last_accepted_close = None
         self.framing_since_accept = 0
         self.discard_since_accept = 0
-        self.previous_snapshot = None
         self.snapshot = self.register_values(None)
 
     def active_logic(self, cycle):
@@ -448,9 +447,9 @@ class VtxModel:
 
     # APB
     def apb_expect(self, cycle, write, address, data, strobes):
-        """Expected response of a transfer completing in cycle and its write, if any."""
+        """Expected response of a transfer decided in cycle and its write, if any."""
         expect = ApbExpect(write=write, address=address)
-        values = self.previous_snapshot if self.previous_snapshot is not None else self.snapshot
+        values = self.snapshot
         if address & 3 or address not in values:
             expect.error = 1
             expect.note = "unmapped"
@@ -636,22 +635,21 @@ class VtxModel:
         """Port values of cycle in, expected outputs of cycle out.
 
         words: {link: (tdata, tlast)} of the links with tvalid high
-        apb:   (write, address, data, strobes) of a transfer with pready high
+        apb:   (write, address, data, strobes) of a transfer decided in its
+               first access cycle, which is this one
         Returns (outputs, irq, apb_expect): outputs maps an output link to
-        (tdata, tlast, record); apb_expect is None when no transfer may
-        complete in this cycle.
+        (tdata, tlast, record); apb_expect is None when no transfer may be
+        decided in this cycle.
         """
         if rst_n == 0:
             self.reset_state()
             self.rst_n = 0
             self.release = None
-            self.previous_snapshot = self.snapshot
             return {}, 0, None
         if self.rst_n == 0:
             self.rst_n = 1
             self.release = cycle + RESET_RELEASE_EDGES
         if not self.active_logic(cycle):
-            self.previous_snapshot = self.snapshot
             self.previous_words = {}
             return {}, self.irq(), None
 
@@ -684,5 +682,4 @@ class VtxModel:
         self.register_edge(cycle)
         self.enable_history = self.enable_history[1:] + [enable_before]
         self.previous_words = dict(words)
-        self.previous_snapshot = self.snapshot
         return outputs, irq, expect

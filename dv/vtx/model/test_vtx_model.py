@@ -97,7 +97,7 @@ class Bench:
         cycle = self.cycle + 1
         for address, value in fields.items():
             self.write(cycle, address, value)
-            cycle += 2
+            cycle += 3
         self.write(cycle, vm.CONTROL, vm.CONTROL_COMMIT)
         self.write(cycle + 4, vm.CONTROL, vm.CONTROL_ENABLE)
         self.run_to(cycle + 8)
@@ -340,7 +340,7 @@ class Timing(unittest.TestCase):
             self.assertEqual(len(bench.model.events), int(closes))
 
     def test_commit_at_accept(self):
-        # A COMMIT completing at C + 2 applies at C + 3, one at C + 3 waits
+        # A COMMIT sampled in C + 2 applies at C + 3, one sampled in C + 3 waits
         for offset, applied in ((2, True), (3, False)):
             bench = Bench()
             bench.setup({})
@@ -358,21 +358,24 @@ class Timing(unittest.TestCase):
         bench = Bench()
         start = bench.cycle + 2
         bench.write(start, vm.WINDOW, 2)
-        bench.write(start + 2, vm.CONTROL, vm.CONTROL_COMMIT)
+        bench.write(start + 3, vm.CONTROL, vm.CONTROL_COMMIT)
         bench.read(start + 4, vm.STATUS)
-        bench.read(start + 6, vm.ACTIVE_WINDOW)
-        bench.write(start + 8, vm.CONTROL, vm.CONTROL_ENABLE)
-        bench.write(start + 10, vm.CONTROL, vm.CONTROL_ENABLE | vm.CONTROL_COMMIT)
-        bench.write(start + 12, vm.WINDOW, 4)
-        bench.read(start + 14, vm.WINDOW)
-        bench.write(start + 16, vm.WINDOW, 0, 0xE)
-        bench.run_to(start + 20)
-        # pending in start + 3 only, so the read set up in start + 3 sees it
+        bench.read(start + 6, vm.STATUS)
+        bench.read(start + 9, vm.ACTIVE_WINDOW)
+        bench.write(start + 12, vm.CONTROL, vm.CONTROL_ENABLE)
+        bench.write(start + 15, vm.CONTROL, vm.CONTROL_ENABLE | vm.CONTROL_COMMIT)
+        bench.write(start + 18, vm.WINDOW, 4)
+        bench.read(start + 21, vm.WINDOW)
+        bench.write(start + 24, vm.WINDOW, 0, 0xE)
+        bench.run_to(start + 28)
+        # Pending in start + 4 only. The model is read there, although a read
+        # of the same requester cannot be sampled one cycle after a write.
         self.assertEqual(bench.expects[start + 4].data, 0x7)
-        self.assertEqual(bench.expects[start + 6].data, 2)
-        self.assertEqual(bench.expects[start + 12].error, 1)
-        self.assertEqual(bench.expects[start + 14].data, 2)
-        self.assertEqual(bench.expects[start + 16].error, 1)
+        self.assertEqual(bench.expects[start + 6].data, 0x6)
+        self.assertEqual(bench.expects[start + 9].data, 2)
+        self.assertEqual(bench.expects[start + 18].error, 1)
+        self.assertEqual(bench.expects[start + 21].data, 2)
+        self.assertEqual(bench.expects[start + 24].error, 1)
 
     def test_window_write_checks(self):
         bench = Bench()
