@@ -18,13 +18,14 @@ Suites
 
 The suites of this plan run from the Makefile targets below.
 
-============== ===================================== ========================================================
-Target         Script                                Content
-============== ===================================== ========================================================
-vtx-test-top   ``dv/vtx/run_suite.sh``               Every test of ``dv/vtx/tests.list``
-vtx-coverage   ``dv/vtx/coverage/run_coverage.sh``   Line, branch and cover point coverage of the same tests
-vtx-mutants    ``dv/vtx/mutants/run_vtx_mutants.sh`` The mutant table of ``dv/vtx/mutants``
-============== ===================================== ========================================================
+============== ======================================= ========================================================
+Target         Script                                  Content
+============== ======================================= ========================================================
+vtx-test-top   ``dv/vtx/run_suite.sh``                 Every test of ``dv/vtx/tests.list``
+vtx-throughput ``dv/vtx/throughput/run_throughput.sh`` 10,000 events in one back-to-back stream (section 4)
+vtx-coverage   ``dv/vtx/coverage/run_coverage.sh``     Line, branch and cover point coverage of the same tests
+vtx-mutants    ``dv/vtx/mutants/run_vtx_mutants.sh``   The mutant table of ``dv/vtx/mutants``
+============== ======================================= ========================================================
 
 Top-level tests
 ===============
@@ -166,6 +167,59 @@ The tests below cover the register map, the sticky bits and reset.
      - Resets at several points of an event and frames that started in reset.
    * - vtx_apb_first_cycle_after_reset
      - APB transfers whose access cycle is one of the first cycles after a reset.
+
+Throughput run
+==============
+
+Stream
+------
+
+``make vtx-throughput`` (``dv/vtx/throughput/run_throughput.sh``) runs 10,000 generated events back to back as one simulation from one reset. The last input word of every event is on the ports exactly 63 cycles after that of the event before, which is the smallest spacing that the input contract of the datasheet allows, so every close follows an accepted close and never a reset. The number of events, the number of segments and the base seed are read from ``dv/tests/cases/vtx/vtx_throughput_plan.txt``.
+
+The events have the hard scatter, Poisson pile-up vertices, fake tracks and track resolution of ``dv/vtx/accuracy/vtx_generator.py``. ``dv/vtx/throughput/vtx_throughput.py`` draws each quantity of an event as one array, trims the event to the capacity of the links and spreads it over the 18 track links. The words of an event are placed at random cycles within its own 63 cycles, and one link ends the event in the last of them. Event IDs count up by one from a seeded start.
+
+Segments and commits
+--------------------
+
+The stream is cut into 40 segments of 250 events, and segment i has its own generator seed and configuration. The settings of segment i are given below.
+
+================ ========================================
+Setting          Segment i
+================ ========================================
+Generator seed   Base seed + i
+Pile-up mean     60, 140 and 200 vertices in turn
+WINDOW           1 + (i mod 4)
+QUALITY_MIN      i mod 3
+PT_MIN           0 for even i, 4 for odd i
+PT_CAP           0xFFFF for even i, 400 for odd i
+VERTEX_MIN_SUM   1 + 4 x (i mod 5)
+OUTPUT_MODE      i mod 64
+================ ========================================
+
+Segment 0 is written to the staging registers and committed while ENABLE is clear, with IRQ_ENABLE set to 0x3F, and ENABLE is then set. For every later segment the five staging registers are written, and then a CONTROL write of ENABLE and COMMIT, while the last event but one of the previous segment is in flight. The COMMIT write completes 0, 1, 2, 31, 60, 61 or 62 cycles after the accept edge of that event, in turn from segment 1 on. The commit therefore applies at the accept edge of the last event of the previous segment, and the new configuration takes effect from the first event of the segment. Offsets 0 and 62 are the first and last cycles at which a COMMIT write does so.
+
+Checks
+------
+
+The simulator writes its log while ``fu_vtx_check.py`` reads it from standard input, so the bit-exact model replays the whole stream once from reset, beside the simulation. The log is not checked in slices, because the model state at a cut (the active and staging copies, the last accepted close, the events in flight and the sticky bits) exists only after a replay from reset. Every output word, every APB response and the irq level in every cycle are compared with the model, and the model must emit all 10,000 events and discard no close.
+
+The run script then reads the output words from the log. The latency of an event is the cycle of its vertex word with ``tlast``, which must be the same on all three output links, less its C. The mode fields of every event's headers must equal the OUTPUT_MODE of its own segment. That comparison does not use the model. It shows that each commit took effect at the first event of its segment, so the stream switches configuration where this plan says.
+
+The run passes when all the conditions below hold.
+
+* At least 10,000 events are planned, and every one of them passes the bit-exact check.
+* The latency of every event is measured, takes one value, and that value is at most 100 cycles.
+* Every event carries the OUTPUT_MODE of its segment.
+* The simulation ends normally within its wall-clock bound (3,600 s, set by VTX_TIMEOUT), and no report section is missing.
+
+The report ``build/vtx_throughput/report.txt`` gives one line per segment, the totals and the run time of each step. The stream holds no input error, discarded close, reset after the first, APB read or ENABLE change. Those are run by the top-level tests of section 3, in shorter scenarios.
+
+Run time
+--------
+
+The testbench is built with the same sources and options as the suite's, except that its C++ is compiled at -O2 instead of Verilator's -Os, which halves the simulation time, and with VTX_JOBS compile jobs. It builds while the 40 segments are generated in parallel, one job fewer at a time. The simulation and the model check each take one core, so the time after the build does not fall with more jobs.
+
+``make vtx-throughput JOBS=4`` took 345 s in its last run, on a machine of 8 cores that other builds and a layout shared. The build and the generation took 96 s, the simulation with the model check beside it 246 s (188 s of processor time for 630,159 cycles), and the latency measurement 3 s. A run before it, with less load on the machine, took 250 s.
 
 Cover points
 ============

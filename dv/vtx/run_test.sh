@@ -8,8 +8,10 @@
 # The build folder defaults to build/vtx_tb at the repository root.
 # VTX_FILELIST names another RTL file list (default rtl/fu_vtx.f),
 # VTX_CHECKERS=0 leaves out the bound checkers of dv/vtx/checkers and the
-# SVA forms of the formal proofs, and
-# VTX_BUILD_ONLY=1 builds without running.
+# SVA forms of the formal proofs,
+# VTX_OPTIMIZE=1 compiles the simulator at -O2 instead of Verilator's -Os,
+# which runs long streams about twice as fast, VTX_BUILD_JOBS sets the
+# compile jobs (default 2), and VTX_BUILD_ONLY=1 builds without running.
 
 set -u -o pipefail
 
@@ -42,12 +44,13 @@ build_testbench() {
   checkers=(dv/vtx/checkers/*.sv dv/vtx/formal/*_sva.sv)
   [ "${VTX_CHECKERS:-1}" = 0 ] && checkers=()
   sources=("$filelist" rtl/include/*.vh "${checkers[@]}" dv/vtx/tb/*.sv dv/vtx/tb/*.svh $rtl_files)
-  arguments=(--binary --timing --assert -Wall -Wno-fatal -j 2
+  arguments=(--binary --timing --assert -Wall -Wno-fatal -j "${VTX_BUILD_JOBS:-2}"
     --x-assign unique --x-initial unique
     -Irtl/include -Idv/vtx/tb -f "$filelist"
     "${checkers[@]}" dv/vtx/tb/fu_vtx_tb_if.sv dv/vtx/tb/fu_vtx_tb_pkg.sv dv/vtx/tb/fu_vtx_tb_logger.sv
     dv/vtx/tb/fu_vtx_tb.sv
     --top-module fu_vtx_tb --Mdir "$build/verilator" -o Vfu_vtx_tb)
+  [ "${VTX_OPTIMIZE:-0}" = 1 ] && arguments+=(-MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2")
   if [ -x "$simulator" ] && [ "$(cat "$stamp" 2>/dev/null)" = "${arguments[*]}" ]; then
     local stale=0 file
     for file in "${sources[@]}"; do

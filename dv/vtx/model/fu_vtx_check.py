@@ -66,56 +66,68 @@ def parse_fields(kind, fields):
     return None
 
 
-def parse_log(path):
-    """Per-cycle contents of a log, its CONFIG settings, END cycle and parse errors."""
-    cycles = {}
-    config = {}
-    errors = []
-    end = None
-    previous = -1
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            text = line.rstrip("\n")
-            tokens = text.split()
-            if end is not None:
-                errors.append("line %d: text after END: %r" % (number, text))
-                continue
-            if len(tokens) < 2 or not tokens[0].isdigit():
-                errors.append("line %d: unparsed: %r" % (number, text))
-                continue
-            cycle = int(tokens[0])
-            kind = tokens[1]
-            value = parse_fields(kind, tokens[2:])
-            if value is None:
-                errors.append("line %d: unparsed: %r" % (number, text))
-                continue
-            if cycle < previous:
-                errors.append("line %d: cycle %d out of order" % (number, cycle))
-                continue
-            previous = cycle
-            if kind == "CONFIG":
-                config.update(value)
-                continue
-            if kind == "END":
-                end = cycle
-                continue
-            entry = cycles.setdefault(cycle, Cycle())
-            if kind in ("IN", "OUT"):
-                link, tdata, tlast = value
-                table = entry.words if kind == "IN" else entry.outputs
-                if link in table:
-                    errors.append("line %d: second %s word of link %d in cycle %d" % (number, kind, link, cycle))
-                table[link] = (tdata, tlast)
-                continue
-            attribute = kind.lower()
-            if getattr(entry, attribute) is not None:
-                errors.append("line %d: second %s line in cycle %d" % (number, kind, cycle))
-            setattr(entry, attribute, value)
-    if end is None:
-        errors.append("no END line")
-    if 0 not in cycles or cycles[0].reset is None:
-        errors.append("no RESET line at cycle 0")
-    return cycles, config, end, errors
+class LogReader:
+    """Per-cycle contents of a log, read line by line, with its CONFIG settings, END cycle and parse errors."""
+
+    def __init__(self):
+        self.cycles = {}
+        self.config = {}
+        self.errors = []
+        self.end = None
+        self.previous = -1
+        self.number = 0
+        self.reset_at_zero = False
+
+    def feed(self, line):
+        self.number += 1
+        number = self.number
+        text = line.rstrip("\n")
+        tokens = text.split()
+        if self.end is not None:
+            self.errors.append("line %d: text after END: %r" % (number, text))
+            return
+        if len(tokens) < 2 or not tokens[0].isdigit():
+            self.errors.append("line %d: unparsed: %r" % (number, text))
+            return
+        cycle = int(tokens[0])
+        kind = tokens[1]
+        value = parse_fields(kind, tokens[2:])
+        if value is None:
+            self.errors.append("line %d: unparsed: %r" % (number, text))
+            return
+        if cycle < self.previous:
+            self.errors.append("line %d: cycle %d out of order" % (number, cycle))
+            return
+        self.previous = cycle
+        if kind == "CONFIG":
+            self.config.update(value)
+            return
+        if kind == "END":
+            self.end = cycle
+            return
+        entry = self.cycles.setdefault(cycle, Cycle())
+        if kind in ("IN", "OUT"):
+            link, tdata, tlast = value
+            table = entry.words if kind == "IN" else entry.outputs
+            if link in table:
+                self.errors.append("line %d: second %s word of link %d in cycle %d" % (number, kind, link, cycle))
+            table[link] = (tdata, tlast)
+            return
+        attribute = kind.lower()
+        if getattr(entry, attribute) is not None:
+            self.errors.append("line %d: second %s line in cycle %d" % (number, kind, cycle))
+        setattr(entry, attribute, value)
+        if kind == "RESET" and cycle == 0:
+            self.reset_at_zero = True
+
+    def finish(self):
+        if self.end is None:
+            self.errors.append("no END line")
+        if not self.reset_at_zero:
+            self.errors.append("no RESET line at cycle 0")
+
+    def last_cycle(self):
+        return self.end if self.end is not None else max(self.previous, 0)
 
 
 # -----------------------------------------------------------------------------
@@ -132,7 +144,7 @@ def register_name(address):
 
 
 class Checker:
-    def __init__(self, cycles, config, end):
+    def __init__(self, cycles, config):
         sizes = Sizes()
         for key, name in SIZE_KEYS.items():
             if key in config:
@@ -140,11 +152,14 @@ class Checker:
         self.sizes = sizes
         self.model = VtxModel(sizes)
         self.cycles = cycles
-        self.end = end
         self.failures = {}
         self.global_failures = []
         self.apb_checked = 0
         self.words_checked = 0
+        self.reset = 0
+        self.irq = None
+        self.irq_failed = False
+        self.next_cycle = 0
 
     def fail(self, record, message):
         if record is None:
@@ -206,38 +221,66 @@ class Checker:
         if data != expected:
             self.fail(None, "apb cycle %d: %s returned %08x, expected %08x" % (cycle, name, data, expected))
 
-    def run(self):
+    def check_cycle(self, cycle, entry):
         model = self.model
-        cycles = self.cycles
-        reset = 0
-        irq = None
-        irq_failed = False
-        last = self.end if self.end is not None else (max(cycles) if cycles else 0)
-        for cycle in range(last + 1):
-            entry = cycles.get(cycle) or Cycle()
-            if entry.reset is not None:
-                reset = entry.reset
-            if entry.irq is not None:
-                irq = entry.irq
-            apb = None
-            if entry.apb is not None:
-                write, address, data, strobes, _, _ = entry.apb
-                apb = (write, address, data, strobes)
-            outputs, expected_irq, expect = model.step(cycle, reset, entry.words, apb)
-            if cycle == 0:
-                continue
-            self.compare_outputs(cycle, entry.outputs, outputs)
-            if irq is None:
-                self.fail(None, "no IRQ line at cycle 1")
-                irq = expected_irq
-            if irq != expected_irq:
-                if not irq_failed:
-                    self.fail(None, "irq cycle %d: seen %d, expected %d" % (cycle, irq, expected_irq))
-                irq_failed = True
-            else:
-                irq_failed = False
-            if entry.apb is not None:
-                self.check_apb(cycle, entry.apb, expect, model.release)
+        if entry.reset is not None:
+            self.reset = entry.reset
+        if entry.irq is not None:
+            self.irq = entry.irq
+        apb = None
+        if entry.apb is not None:
+            write, address, data, strobes, _, _ = entry.apb
+            apb = (write, address, data, strobes)
+        outputs, expected_irq, expect = model.step(cycle, self.reset, entry.words, apb)
+        if cycle == 0:
+            return
+        self.compare_outputs(cycle, entry.outputs, outputs)
+        if self.irq is None:
+            self.fail(None, "no IRQ line at cycle 1")
+            self.irq = expected_irq
+        if self.irq != expected_irq:
+            if not self.irq_failed:
+                self.fail(None, "irq cycle %d: seen %d, expected %d" % (cycle, self.irq, expected_irq))
+            self.irq_failed = True
+        else:
+            self.irq_failed = False
+        if entry.apb is not None:
+            self.check_apb(cycle, entry.apb, expect, model.release)
+
+    def run_until(self, last):
+        """Replays every cycle up to last that is not replayed yet, and forgets them."""
+        while self.next_cycle <= last:
+            entry = self.cycles.pop(self.next_cycle, None) or Cycle()
+            self.check_cycle(self.next_cycle, entry)
+            self.next_cycle += 1
+
+
+def check_lines(handle):
+    """Reads a log and replays each cycle once every line of it is read, so a log can be checked as it grows."""
+    reader = LogReader()
+    checker = None
+    crash = None
+    for line in handle:
+        reader.feed(line)
+        if crash is not None or reader.previous < 1:
+            continue
+        if checker is None:
+            checker = Checker(reader.cycles, reader.config)
+        try:
+            checker.run_until(reader.previous - 1)
+        except Exception as error:  # a model crash is a failure, never a pass
+            crash = error
+    reader.finish()
+    if checker is None:
+        checker = Checker(reader.cycles, reader.config)
+    if crash is None:
+        try:
+            checker.run_until(reader.last_cycle())
+        except Exception as error:  # a model crash is a failure, never a pass
+            crash = error
+    if crash is not None:
+        reader.errors.append("model crashed: %r" % (crash,))
+    return checker, reader.config, reader.errors
 
 
 def signed10(value):
@@ -279,7 +322,7 @@ def event_lines(checker):
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Check a vertex finder simulation log against the model")
-    parser.add_argument("log")
+    parser.add_argument("log", help="simulation log, or - to read it from standard input")
     parser.add_argument("--expect-emitted", type=int, default=None,
                         help="number of emitted events the scenario intends")
     parser.add_argument("--expect-discarded", type=int, default=None,
@@ -289,17 +332,15 @@ def main(argv=None):
 
     lines = []
     try:
-        cycles, config, end, errors = parse_log(args.log)
+        if args.log == "-":
+            checker, config, errors = check_lines(sys.stdin)
+        else:
+            with open(args.log) as handle:
+                checker, config, errors = check_lines(handle)
     except OSError as error:
         print("check: cannot read %s: %s" % (args.log, error))
         print("check: 0 passed, 1 failed")
         return 1
-
-    checker = Checker(cycles, config, end)
-    try:
-        checker.run()
-    except Exception as error:  # a model crash is a failure, never a pass
-        errors.append("model crashed: %r" % (error,))
 
     if config:
         lines.append("config %s" % " ".join("%s=%s" % item for item in sorted(config.items())))

@@ -6,10 +6,12 @@
 #
 # Usage: dv/vtx/throughput/run_throughput.sh [build folder]
 # The build folder defaults to build/vtx_throughput. The testbench is built
-# by dv/vtx/run_test.sh in <build>/tb. The events are split into chunks that
-# run VTX_JOBS at a time (default nproc), each one generated, simulated from
-# reset, checked bit-exact with the model and measured. VTX_EVENTS and
-# VTX_CHUNKS override the plan for a short trial, which then fails the target.
+# by dv/vtx/run_test.sh at -O2 in <build>/tb with VTX_JOBS compile jobs
+# (default nproc), while the segments of the stream are generated one job
+# fewer at a time. The stream runs as one simulation, and the model check
+# reads its log as it grows. VTX_EVENTS and VTX_SEGMENTS override the plan
+# for a short trial, which then fails the target. VTX_TIMEOUT bounds the
+# simulation in seconds (default 3600).
 
 set -u -o pipefail
 export PYTHONDONTWRITEBYTECODE=1
@@ -20,71 +22,102 @@ cd "$repository" || exit 2
 build=${1:-build/vtx_throughput}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
-folder="$build/chunks"
+folder="$build/stream"
 jobs=${VTX_JOBS:-$(nproc)}
-read -r planned_events planned_chunks seed < <(grep -v -E '^\s*(#|$)' dv/tests/cases/vtx/vtx_throughput_plan.txt)
+generation_jobs=$((jobs > 1 ? jobs - 1 : 1))
+timeout_seconds=${VTX_TIMEOUT:-3600}
+read -r planned_events planned_segments seed < <(grep -v -E '^\s*(#|$)' dv/tests/cases/vtx/vtx_throughput_plan.txt)
 events=${VTX_EVENTS:-$planned_events}
-chunks=${VTX_CHUNKS:-$planned_chunks}
+segments=${VTX_SEGMENTS:-$planned_segments}
 timings=()
+problems=()
 begin=$(date +%s)
 
 elapsed() {
   timings+=("$1=$(($(date +%s) - $2))")
 }
 
+rm -rf "$folder"
+mkdir -p "$folder"
+
 # -----------------------------------------------------------------------------
-# Testbench
+# Testbench and segments
 # -----------------------------------------------------------------------------
 start=$(date +%s)
-if ! VTX_BUILD_ONLY=1 bash dv/vtx/run_test.sh "" "$build/tb" > "$build/build.out" 2>&1; then
-  echo "FAIL throughput: testbench not built, see $build/build.out"
-  exit 1
+VTX_OPTIMIZE=1 VTX_BUILD_JOBS=$jobs VTX_BUILD_ONLY=1 bash dv/vtx/run_test.sh "" "$build/tb" > "$build/build.out" 2>&1 &
+build_pid=$!
+
+if ! python3 dv/vtx/throughput/vtx_throughput.py plan "$events" "$segments" "$seed" "$folder" \
+    > "$folder/plan.out" 2>&1; then
+  cat "$folder/plan.out"
+  problems+=(--problem "stream not planned, see plan.out")
 fi
-elapsed build "$start"
+segment_start=$(date +%s)
+if [ -f "$folder/plan.txt" ]; then
+  if ! seq 0 $((segments - 1)) | xargs -P "$generation_jobs" -I '{}' \
+      python3 dv/vtx/throughput/vtx_throughput.py segment "$folder" '{}' > "$folder/segments.out" 2>&1; then
+    tail -n 5 "$folder/segments.out"
+    problems+=(--problem "segment generation failed, see segments.out")
+  fi
+fi
+elapsed "generation ($segments segments, $generation_jobs jobs)" "$segment_start"
+
+if ! wait "$build_pid"; then
+  tail -n 5 "$build/build.out"
+  problems+=(--problem "testbench not built, see $build/build.out")
+fi
+elapsed "build and generation" "$start"
 simulator="$build/tb/verilator/Vfu_vtx_tb"
 
 # -----------------------------------------------------------------------------
-# Chunks
+# Stream
 # -----------------------------------------------------------------------------
-rm -rf "$folder"
-mkdir -p "$folder"
-python3 dv/vtx/throughput/vtx_throughput.py plan "$events" "$chunks" "$seed" "$folder" || exit 1
+# The segments' words follow the scenario head in segment order, so every
+# link's words stay in increasing cycle order.
+if [ ${#problems[@]} -eq 0 ]; then
+  start=$(date +%s)
+  shopt -s nullglob
+  beat_files=("$folder"/segment*/beats.txt)
+  close_files=("$folder"/segment*/closes.txt)
+  shopt -u nullglob
+  cat "$folder/head.txt" "${beat_files[@]}" > "$folder/scenario.txt"
+  cat "${close_files[@]}" > "$folder/closes.txt"
+  elapsed scenario "$start"
 
-run_chunk() {
-  local index=$1 chunk
-  chunk=$(printf '%s/chunk%03d' "$folder" "$index")
-  mkdir -p "$chunk"
-  echo "$1 $2 $3" > "$chunk/chunk.txt"
-  if ! python3 dv/vtx/throughput/vtx_throughput.py chunk "$chunk" > "$chunk/generate.out" 2>&1; then
-    echo "chunk $index: FAIL scenario generation"
-    return
+  start=$(date +%s)
+  rm -f "$folder/sim.log" "$folder/sim.status"
+  (
+    timeout "$timeout_seconds" "$simulator" +scenario="$folder/scenario.txt" +log="$folder/sim.log" \
+      +verilator+rand+reset+2 +verilator+seed+"$seed" > "$folder/sim.out" 2>&1
+    echo $? > "$folder/sim.status"
+  ) &
+  stream_pid=$!
+  python3 dv/vtx/throughput/vtx_throughput.py follow "$folder/sim.log" "$folder/sim.status" \
+    | python3 dv/vtx/model/fu_vtx_check.py - --expect-emitted "$events" --expect-discarded 0 \
+      --report "$folder/check.out" > /dev/null 2>&1
+  wait "$stream_pid"
+  status=$(cat "$folder/sim.status" 2>/dev/null || echo missing)
+  if [ "$status" = 124 ]; then
+    problems+=(--problem "simulation stopped after $timeout_seconds s of wall time")
+  elif [ "$status" != 0 ]; then
+    tail -n 5 "$folder/sim.out"
+    problems+=(--problem "simulation failed with status $status, see sim.out")
   fi
-  if ! "$simulator" +scenario="$chunk/scenario.txt" +log="$chunk/sim.log" \
-      +verilator+rand+reset+2 +verilator+seed+"$2" > "$chunk/sim.out" 2>&1; then
-    echo "chunk $index: FAIL simulation, see $chunk/sim.out"
-  fi
-  python3 dv/vtx/model/fu_vtx_check.py "$chunk/sim.log" --expect-emitted "$3" --expect-discarded 0 \
-    --report "$chunk/check.out" > /dev/null 2>&1
-  python3 dv/vtx/throughput/vtx_throughput.py measure "$chunk" > "$chunk/measure.out" 2>&1
-  # Keep the logs of a failing chunk only
-  if grep -q -E '^check: [0-9]+ passed, 0 failed$' "$chunk/check.out" 2>/dev/null; then
-    rm -f "$chunk/scenario.txt" "$chunk/sim.log"
-  fi
-  echo "chunk $index: $(tail -n 1 "$chunk/check.out" 2>/dev/null || echo 'FAIL no check report')"
-}
-export -f run_chunk
-export folder simulator
+  elapsed "simulation and model check" "$start"
+  echo "stream: $(tail -n 1 "$folder/check.out" 2>/dev/null || echo 'FAIL no check report')"
 
-start=$(date +%s)
-xargs -P "$jobs" -L 1 bash -c 'run_chunk "$@"' _ < "$folder/plan.txt" > "$build/chunks.out"
-elapsed "chunks ($chunks chunks, $jobs jobs)" "$start"
-sort -n -k 2 "$build/chunks.out" -o "$build/chunks.out"
+  start=$(date +%s)
+  python3 dv/vtx/throughput/vtx_throughput.py measure "$folder" > "$folder/measure.out" 2>&1 \
+    || problems+=(--problem "latency not measured, see measure.out")
+  elapsed measurement "$start"
+fi
 
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 elapsed total "$begin"
-python3 dv/vtx/throughput/vtx_throughput.py report "$folder" --seconds "${timings[@]}" > "$build/report.out" 2>&1
+python3 dv/vtx/throughput/vtx_throughput.py report "$folder" --seconds "${timings[@]}" "${problems[@]}" \
+  > "$build/report.out" 2>&1
 status=$?
 if [ ! -f "$folder/report.txt" ]; then
   cat "$build/report.out"
@@ -92,6 +125,12 @@ if [ ! -f "$folder/report.txt" ]; then
   exit 1
 fi
 cp "$folder/report.txt" "$build/report.txt"
-grep -E '^  (events|latency|distinct)|^FAIL|^throughput:' "$build/report.txt" | head -n 20
+
+# The scenario and log take about 200 MB each, so they are kept only when
+# the run fails
+if [ $status -eq 0 ]; then
+  rm -f "$folder/scenario.txt" "$folder/sim.log" "$folder"/segment*/beats.txt
+fi
+grep -E '^  (events|latency|distinct|stream)|^FAIL|^throughput:' "$build/report.txt" | head -n 20
 echo "report: $build/report.txt"
 exit $status

@@ -1,21 +1,25 @@
 #!/usr/bin/env python3
 # =============================================================================
 # vtx_throughput.py
-# Back-to-back event chunks, latency and the run report
+# One back-to-back event stream, its latency and report
 # =============================================================================
 #
-# Usage: vtx_throughput.py plan <events> <chunks> <seed> <folder>
-#        vtx_throughput.py chunk <chunk folder>
-#        vtx_throughput.py measure <chunk folder>
-#        vtx_throughput.py report <folder> [--seconds name=value ...]
-# plan writes one settings line per chunk, chunk writes a chunk's scenario
-# with a close every 63 cycles, measure takes the latency of every event from
-# the chunk's sim.log, and report sums the chunks.
+# Usage: vtx_throughput.py plan <events> <segments> <seed> <folder>
+#        vtx_throughput.py segment <folder> <index>
+#        vtx_throughput.py follow <log> <status file>
+#        vtx_throughput.py measure <folder>
+#        vtx_throughput.py report <folder> [--seconds name=value ...] [--problem text ...]
+# The stream is one simulation from one reset. Each segment of it has its
+# own generator settings and configuration, and the configuration is
+# committed at the accept edge of the last event of the segment before.
 
 import argparse
 import os
 import re
 import sys
+import time
+
+import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "accuracy"))
@@ -25,63 +29,295 @@ import vtx_generator  # noqa: E402
 LATENCY_TARGET = 100
 EVENTS_TARGET  = 10000
 PILEUP_CYCLE   = (60.0, 140.0, 200.0)
+ACCEPT_OFFSET  = 3
+FIRST_ACCESS   = 12
+ENABLE_TO_DATA = 6
+END_MARGIN     = 40
+STAGING_SPAN   = 2
+TEST_NAME      = "vtx_throughput_stream"
 CHECK_LINE     = re.compile(r"^check: (\d+) passed, (\d+) failed$")
+EVENT_LINE     = re.compile(r"^event ([0-9a-f]{4}) C=(\d+) (pass|FAIL)")
+FOLLOW_BLOCK   = 1 << 20
+FOLLOW_PAUSE   = 0.05
+
+# Cycles from the accept edge of the last event but one of a segment to the
+# COMMIT write that switches to the next segment's configuration. 0 completes
+# with that accept edge and 62 in the cycle before the next one.
+COMMIT_OFFSETS = (0, 1, 2, 31, 60, 61, 62)
 
 
 # -----------------------------------------------------------------------------
-# Chunk settings
+# Segment settings
 # -----------------------------------------------------------------------------
-def chunk_settings(index, seed, events):
+def segment_settings(index, base_seed, events):
     return vtx_generator.Settings(
-        name="chunk%03d" % index, seed=seed + index, events=events, pileup=PILEUP_CYCLE[index % len(PILEUP_CYCLE)],
-        window=1 + index % 4, quality_min=index % 3, pt_min=4 * (index % 2), pt_cap=(0xFFFF, 400)[index % 2],
-        vertex_min_sum=1 + 4 * (index % 5), output_mode=index % 64,
-        interval=(vtx_generator.EVENT_INTERVAL, vtx_generator.EVENT_INTERVAL))
+        name="segment%03d" % index, seed=base_seed + index, events=events,
+        pileup=PILEUP_CYCLE[index % len(PILEUP_CYCLE)], window=1 + index % 4, quality_min=index % 3,
+        pt_min=4 * (index % 2), pt_cap=(0xFFFF, 400)[index % 2], vertex_min_sum=1 + 4 * (index % 5),
+        output_mode=index % 64)
 
 
+def staging_writes(settings):
+    return [
+        (vtx_generator.TRACK_SELECT, settings.quality_min | settings.pt_min << 16),
+        (vtx_generator.PT_CAP, settings.pt_cap),
+        (vtx_generator.WINDOW, settings.window),
+        (vtx_generator.VERTEX_MIN_SUM, settings.vertex_min_sum),
+        (vtx_generator.OUTPUT_MODE, settings.output_mode),
+    ]
+
+
+def close_cycle(first_data, event):
+    return first_data + (event + 1) * vtx_generator.EVENT_INTERVAL - 1
+
+
+# -----------------------------------------------------------------------------
+# Plan
+# -----------------------------------------------------------------------------
 def plan(arguments):
-    base, extra = divmod(arguments.events, arguments.chunks)
+    """plan.txt: index, seed, events, first event and first ID of every segment, and the scenario head."""
+    base, extra = divmod(arguments.events, arguments.segments)
+    counts = [base + (1 if index < extra else 0) for index in range(arguments.segments)]
+    if min(counts) < 2:
+        print("plan: every segment needs at least two events")
+        return 1
+    first_id = int(np.random.default_rng(arguments.seed).integers(65536))
+    segments = []
+    first_event = 0
+    for index, count in enumerate(counts):
+        segments.append((index, arguments.seed + index, count, first_event, (first_id + first_event) & 0xFFFF))
+        first_event += count
+
+    # Configuration of segment 0 while disabled, then ENABLE
+    initial = segment_settings(0, arguments.seed, counts[0])
+    writes = [(vtx_generator.IRQ_ENABLE, vtx_generator.STICKY_ALL)] + staging_writes(initial)
+    writes.append((vtx_generator.CONTROL, vtx_generator.CONTROL_COMMIT))
+    actions = [(FIRST_ACCESS + 2 * index, address, data) for index, (address, data) in enumerate(writes)]
+    enable = FIRST_ACCESS + 2 * len(writes) + 4
+    actions.append((enable, vtx_generator.CONTROL, vtx_generator.CONTROL_ENABLE))
+    first_data = enable + ENABLE_TO_DATA
+
+    # Staging writes and COMMIT for every later segment
+    commits = []
+    for index, _, count, first, _ in segments[1:]:
+        settings = segment_settings(index, arguments.seed, count)
+        offset = COMMIT_OFFSETS[(index - 1) % len(COMMIT_OFFSETS)]
+        commit = close_cycle(first_data, first - 2) + ACCEPT_OFFSET + offset
+        staging = staging_writes(settings)
+        for position, (address, data) in enumerate(staging):
+            actions.append((commit - STAGING_SPAN * (len(staging) - position), address, data))
+        actions.append((commit, vtx_generator.CONTROL, vtx_generator.CONTROL_ENABLE | vtx_generator.CONTROL_COMMIT))
+        commits.append((index, offset, commit))
+
+    last_close = close_cycle(first_data, first_event - 1)
+    head = ["# Generated by dv/vtx/throughput/vtx_throughput.py", "TEST %s" % TEST_NAME,
+            "SEED %d" % arguments.seed, "RESET_CYCLES %d" % vtx_generator.RESET_CYCLES,
+            "END %d" % (last_close + vtx_generator.LATENCY + END_MARGIN), "EXPECT_EMITTED %d" % first_event,
+            "EXPECT_DISCARDED 0"]
+    head += ["A %d W %04x %08x f" % action for action in sorted(actions)]
+
     os.makedirs(arguments.folder, exist_ok=True)
+    with open(os.path.join(arguments.folder, "head.txt"), "w") as handle:
+        handle.write("\n".join(head) + "\n")
     with open(os.path.join(arguments.folder, "plan.txt"), "w") as handle:
-        for index in range(arguments.chunks):
-            count = base + (1 if index < extra else 0)
-            handle.write("%d %d %d\n" % (index, arguments.seed, count))
+        handle.write("# first_data %d\n" % first_data)
+        for segment in segments:
+            handle.write("%d %d %d %d %d\n" % segment)
+    with open(os.path.join(arguments.folder, "commits.txt"), "w") as handle:
+        for commit in commits:
+            handle.write("%d %d %d\n" % commit)
     return 0
 
 
-def read_chunk(folder):
-    with open(os.path.join(folder, "chunk.txt")) as handle:
-        index, seed, events = (int(field) for field in handle.read().split())
-    return chunk_settings(index, seed, events)
+def read_plan(folder):
+    first_data = None
+    segments = []
+    with open(os.path.join(folder, "plan.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[0] == "#":
+                first_data = int(fields[2])
+                continue
+            segments.append(tuple(int(field) for field in fields))
+    return first_data, segments
 
 
-def chunk(arguments):
-    settings = read_chunk(arguments.folder)
-    events = vtx_generator.generate_sample(settings)
-    text, closes = vtx_generator.scenario_text(settings, events, "vtx_throughput_" + settings.name,
-                                               "dv/vtx/throughput/vtx_throughput.py")
-    with open(os.path.join(arguments.folder, "scenario.txt"), "w") as handle:
-        handle.write(text)
-    with open(os.path.join(arguments.folder, "closes.txt"), "w") as handle:
-        for event, close in zip(events, closes):
-            handle.write("%04x %d\n" % (event.event_id, close))
-    print("%s %d %d" % (settings.name, settings.seed, len(events)))
+def read_commits(folder):
+    offsets = {}
+    with open(os.path.join(folder, "commits.txt")) as handle:
+        for line in handle:
+            index, offset, _ = (int(field) for field in line.split())
+            offsets[index] = offset
+    return offsets
+
+
+# -----------------------------------------------------------------------------
+# Segment generation
+# -----------------------------------------------------------------------------
+# The events have the distributions of vtx_generator.generate_event, but each
+# quantity of an event is drawn as one array, which is about fifty times
+# faster for 10,000 events.
+def track_word_array(rng, pt_gev, z0, quality):
+    count = pt_gev.size
+    pt = np.clip(np.rint(pt_gev / vtx_generator.PT_LSB_GEV), 0, 0xFFFF).astype(np.int64)
+    z = np.clip(np.rint(z0), -vtx_generator.Z0_LIMIT, vtx_generator.Z0_LIMIT).astype(np.int64)
+    eta = rng.integers(-vtx_generator.COORD_LIMIT, vtx_generator.COORD_LIMIT + 1, count)
+    phi = rng.integers(-vtx_generator.COORD_LIMIT, vtx_generator.COORD_LIMIT + 1, count)
+    return pt | (eta & 0x3FF) << 16 | (phi & 0x3FF) << 26 | (z & 0x3FF) << 36 | quality.astype(np.int64) << 46
+
+
+def link_assignment(rng, count):
+    """Random link per track, the words past a link's capacity moved to the emptiest links in track order."""
+    links = rng.integers(vtx_generator.TRACK_LINKS, size=count)
+    order = np.argsort(links, kind="stable")
+    sorted_links = links[order]
+    starts = np.searchsorted(sorted_links, np.arange(vtx_generator.TRACK_LINKS))
+    rank = np.empty(count, dtype=np.int64)
+    rank[order] = np.arange(count) - starts[sorted_links]
+    overflow = np.flatnonzero(rank >= vtx_generator.LINK_TRACKS)
+    if overflow.size:
+        fill = np.minimum(np.bincount(links, minlength=vtx_generator.TRACK_LINKS),
+                          vtx_generator.LINK_TRACKS).tolist()
+        for position in overflow.tolist():
+            link = fill.index(min(fill))
+            links[position] = link
+            fill[link] += 1
+    return links
+
+
+def stream_event(rng, settings):
+    """Track words of one event in link order, their links, and the number of tracks trimmed."""
+    hard_z = float(np.clip(rng.normal(0.0, vtx_generator.BEAM_SPOT_SIGMA), -450, 450))
+    pileup_z = rng.normal(0.0, vtx_generator.BEAM_SPOT_SIGMA, rng.poisson(settings.pileup))
+    hard_count = max(2, int(rng.poisson(vtx_generator.HARD_TRACKS_MEAN)))
+    pileup_counts = rng.poisson(vtx_generator.PILEUP_TRACKS_MEAN, pileup_z.size)
+    fake_count = int(rng.poisson(vtx_generator.FAKE_TRACKS_MEAN))
+
+    minimum = vtx_generator.TRACK_PT_MIN_GEV
+    vertex_pt = np.concatenate([
+        vtx_generator.power_law_pt(rng, minimum, vtx_generator.HARD_PT_INDEX, hard_count),
+        vtx_generator.power_law_pt(rng, minimum, vtx_generator.PILEUP_PT_INDEX, int(pileup_counts.sum()))])
+    vertex_z = np.concatenate([np.full(hard_count, hard_z), np.repeat(pileup_z, pileup_counts)])
+    real = vtx_generator.QUALITY_REAL
+    fake = vtx_generator.QUALITY_FAKE
+    pt = np.concatenate([vertex_pt, vtx_generator.power_law_pt(rng, minimum, vtx_generator.FAKE_PT_INDEX, fake_count)])
+    z0 = np.concatenate([vtx_generator.smeared_z0(rng, vertex_z, vertex_pt),
+                         rng.uniform(-vtx_generator.Z0_LIMIT, vtx_generator.Z0_LIMIT, fake_count)])
+    quality = np.concatenate([rng.integers(real[0], real[1] + 1, vertex_pt.size),
+                              rng.integers(fake[0], fake[1] + 1, fake_count)])
+    words = track_word_array(rng, pt, z0, quality)
+
+    # The capacity of the links bounds an event, so the softest tracks go first
+    capacity = vtx_generator.TRACK_LINKS * vtx_generator.LINK_TRACKS
+    keep = rng.permutation(np.argsort(-pt, kind="stable")[:capacity])
+    return words[keep], link_assignment(rng, keep.size), pt.size - keep.size
+
+
+def place_stream_event(rng, event_id, words, links, close):
+    """Cycle, link, data and tlast of every word of one event within the 63 cycles that end at close."""
+    span = vtx_generator.EVENT_INTERVAL
+    counts = np.bincount(links, minlength=vtx_generator.TRACK_LINKS) + 1
+    slots = np.argsort(rng.random((vtx_generator.TRACK_LINKS, span)), axis=1)
+    ending = int(rng.integers(vtx_generator.TRACK_LINKS))
+    header = (1 << 63) | event_id
+    parts = []
+    for link in range(vtx_generator.TRACK_LINKS):
+        cycles = np.sort(slots[link, :counts[link]]) + close - span + 1
+        if link == ending:
+            cycles[-1] = close
+        data = [header] + words[links == link].tolist()
+        last = [0] * (len(data) - 1) + [1]
+        parts.append((cycles.tolist(), [link] * len(data), data, last))
+    return parts
+
+
+def segment(arguments):
+    """segmentNNN/beats.txt holds the segment's W lines and segmentNNN/closes.txt its IDs and C."""
+    first_data, segments = read_plan(arguments.folder)
+    index, seed, count, first, first_id = segments[arguments.index]
+    settings = segment_settings(index, seed - index, count)
+    rng = np.random.default_rng(settings.seed)
+    cycles, links, data, lasts = [], [], [], []
+    closes = []
+    trimmed = 0
+    for position in range(count):
+        event_id = (first_id + position) & 0xFFFF
+        close = close_cycle(first_data, first + position)
+        words, assignment, cut = stream_event(rng, settings)
+        trimmed += cut
+        for part in place_stream_event(rng, event_id, words, assignment, close):
+            cycles += part[0]
+            links += part[1]
+            data += part[2]
+            lasts += part[3]
+        closes.append((event_id, close))
+    order = np.lexsort((np.array(cycles), np.array(links))).tolist()
+    folder = os.path.join(arguments.folder, settings.name)
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(folder, "beats.txt"), "w") as handle:
+        handle.write("".join("W %d %d %016x %d\n" % (cycles[item], links[item], data[item], lasts[item])
+                             for item in order))
+    with open(os.path.join(folder, "closes.txt"), "w") as handle:
+        handle.write("".join("%04x %d\n" % close for close in closes))
+    print("%s seed %d events %d words %d trimmed %d" % (settings.name, settings.seed, count, len(order), trimmed))
+    return 0
+
+
+# -----------------------------------------------------------------------------
+# Log follower
+# -----------------------------------------------------------------------------
+def follow(arguments):
+    """Copies the log to standard output as it grows, until the status file exists and the log is read."""
+    output = sys.stdout.buffer
+    handle = None
+    pending = b""
+    try:
+        while True:
+            finished = os.path.exists(arguments.status)
+            if handle is None and os.path.exists(arguments.log):
+                handle = open(arguments.log, "rb")
+            block = handle.read(FOLLOW_BLOCK) if handle is not None else b""
+            if block:
+                pending += block
+                cut = pending.rfind(b"\n") + 1
+                if cut:
+                    output.write(pending[:cut])
+                    pending = pending[cut:]
+                continue
+            if finished:
+                break
+            time.sleep(FOLLOW_PAUSE)
+        output.write(pending)
+        output.flush()
+    except BrokenPipeError:
+        # The checker has stopped reading, and its report says why
+        return 1
+    finally:
+        if handle is not None:
+            handle.close()
     return 0
 
 
 # -----------------------------------------------------------------------------
 # Latency
 # -----------------------------------------------------------------------------
-def measure(arguments):
-    """latency.txt: one line per event, ID, C, the tlast cycle of every output link and the latency."""
-    folder = arguments.folder
+def read_closes(folder):
     closes = []
     with open(os.path.join(folder, "closes.txt")) as handle:
         for line in handle:
             event_id, close = line.split()
             closes.append((int(event_id, 16), int(close)))
+    return closes
+
+
+def measure(arguments):
+    """latency.txt: one line per event, ID, C, the tlast cycle of every output link, the latency and the
+    OUTPUT_MODE value that the headers of the event carry."""
+    folder = arguments.folder
+    closes = read_closes(folder)
     headers = {}
     lasts = {}
+    modes = {}
     problems = []
     with open(os.path.join(folder, "sim.log")) as handle:
         for line in handle:
@@ -91,6 +327,7 @@ def measure(arguments):
             cycle, link, word, last = int(tokens[0]), int(tokens[2]), int(tokens[3], 16), tokens[4] == "1"
             if word >> 63:
                 headers[link] = word & 0xFFFF
+                modes[word & 0xFFFF] = modes.get(word & 0xFFFF, 0) | ((word >> 16) & 3) << (2 * link)
             elif last and link in headers:
                 lasts.setdefault(headers.pop(link), {})[link] = cycle
             else:
@@ -102,7 +339,7 @@ def measure(arguments):
             if len(seen) != vtx_generator.OUTPUT_LINKS or len(cycles) != 1:
                 handle.write("%04x %d missing %s\n" % (event_id, close, " ".join(str(c) for c in cycles) or "-"))
                 continue
-            handle.write("%04x %d %d %d\n" % (event_id, close, cycles[0], cycles[0] - close))
+            handle.write("%04x %d %d %d %02x\n" % (event_id, close, cycles[0], cycles[0] - close, modes[event_id]))
         for problem in problems:
             handle.write("problem %s\n" % problem)
     return 0
@@ -111,58 +348,97 @@ def measure(arguments):
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
+def read_check(folder, problems):
+    """Totals of check.out and the verdict of every event by its C."""
+    check = None
+    verdicts = {}
+    failures = []
+    try:
+        with open(os.path.join(folder, "check.out")) as handle:
+            for line in handle:
+                text = line.strip()
+                match = CHECK_LINE.match(text)
+                if match:
+                    check = (int(match.group(1)), int(match.group(2)))
+                    continue
+                match = EVENT_LINE.match(text)
+                if match:
+                    verdicts[int(match.group(2))] = match.group(3) == "pass"
+                if text.startswith("FAIL "):
+                    failures.append(text[len("FAIL "):])
+                elif " FAIL " in text:
+                    failures.append(text)
+    except OSError:
+        pass
+    if check is None:
+        problems.append("no bit-exact check result")
+    elif check[1]:
+        problems.append("%d failures in the bit-exact check, see check.out" % check[1])
+        problems += failures[:20]
+    return check, verdicts
+
+
+def read_latencies(folder, problems):
+    """Latency and seen OUTPUT_MODE of every measured event by its C."""
+    latencies = {}
+    modes = {}
+    try:
+        with open(os.path.join(folder, "latency.txt")) as handle:
+            for line in handle:
+                fields = line.split()
+                if fields[0] == "problem":
+                    problems.append(" ".join(fields[1:]))
+                elif fields[2] == "missing":
+                    problems.append("event %s (C %s) has no complete frame on every output link" % (fields[0], fields[1]))
+                else:
+                    latencies[int(fields[1])] = int(fields[3])
+                    modes[int(fields[1])] = int(fields[4], 16)
+    except OSError:
+        problems.append("no latency measurement")
+    return latencies, modes
+
+
 def report(arguments):
     folder = arguments.folder
-    chunks = sorted(name for name in os.listdir(folder) if name.startswith("chunk")
-                    and os.path.isdir(os.path.join(folder, name)))
-    planned = 0
-    with open(os.path.join(folder, "plan.txt")) as handle:
-        for line in handle:
-            planned += int(line.split()[2])
-    passed = failed = measured = 0
-    latencies = {}
-    problems = []
+    problems = list(arguments.problem)
+    _, segments = read_plan(folder)
+    offsets = read_commits(folder)
+    try:
+        closes = read_closes(folder)
+    except OSError:
+        problems.append("no list of the events' C, the stream did not run")
+        closes = []
+    planned = sum(segment[2] for segment in segments)
+    check, verdicts = read_check(folder, problems)
+    latencies, modes = read_latencies(folder, problems)
+    if len(closes) != planned:
+        problems.append("%d events generated, %d planned" % (len(closes), planned))
+
     rows = []
-    for name in chunks:
-        path = os.path.join(folder, name)
-        settings = read_chunk(path)
-        check = None
-        try:
-            with open(os.path.join(path, "check.out")) as handle:
-                for line in handle:
-                    match = CHECK_LINE.match(line.strip())
-                    if match:
-                        check = (int(match.group(1)), int(match.group(2)))
-        except OSError:
-            pass
-        if check is None:
-            problems.append("%s: no bit-exact check result" % name)
-            check = (0, settings.events)
-        elif check[1]:
-            problems.append("%s: %d failures in the bit-exact check, see %s/check.out" % (name, check[1], name))
-        passed += check[0]
-        failed += check[1]
-        chunk_latencies = {}
-        try:
-            with open(os.path.join(path, "latency.txt")) as handle:
-                for line in handle:
-                    fields = line.split()
-                    if fields[0] == "problem":
-                        problems.append("%s: %s" % (name, " ".join(fields[1:])))
-                    elif fields[2] == "missing":
-                        problems.append("%s: event %s (C %s) has no complete frame on every output link"
-                                        % (name, fields[0], fields[1]))
-                    else:
-                        value = int(fields[3])
-                        chunk_latencies[value] = chunk_latencies.get(value, 0) + 1
-                        measured += 1
-        except OSError:
-            problems.append("%s: no latency measurement" % name)
-        for value, count in chunk_latencies.items():
-            latencies[value] = latencies.get(value, 0) + count
-        rows.append("  %-9s seed %-6d events %-4d pile-up %-4.0f W %d  check %4d passed %3d failed  latency %s" % (
-            name, settings.seed, settings.events, settings.pileup, settings.window, check[0], check[1],
-            ",".join(str(value) for value in sorted(chunk_latencies)) or "-"))
+    passed = failed = switched = 0
+    values = {}
+    for index, seed, count, first, _ in segments:
+        settings = segment_settings(index, seed - index, count)
+        own = [close for _, close in closes[first:first + count]]
+        segment_passed = sum(1 for close in own if verdicts.get(close) is True)
+        segment_failed = len(own) - segment_passed
+        passed += segment_passed
+        failed += segment_failed
+        segment_values = sorted(set(latencies[close] for close in own if close in latencies))
+        strays = [close for close in own if close in modes and modes[close] != settings.output_mode]
+        if strays:
+            problems.append("%s: %d events carry another OUTPUT_MODE than the segment's %02x, the first at C %d"
+                            % (settings.name, len(strays), settings.output_mode, strays[0]))
+        switched += len(own) - len(strays)
+        for close in own:
+            if close in latencies:
+                values[latencies[close]] = values.get(latencies[close], 0) + 1
+        commit = "-" if index not in offsets else "+%d" % offsets[index]
+        rows.append("  %-10s seed %-6d events %-4d pile-up %-4.0f W %d  commit %-4s check %4d passed %3d failed  "
+                    "latency %s" % (settings.name, settings.seed, count, settings.pileup, settings.window, commit,
+                                    segment_passed, segment_failed,
+                                    ",".join(str(value) for value in segment_values) or "-"))
+    measured = sum(values.values())
 
     if planned < EVENTS_TARGET:
         problems.append("%d events planned, the target asks for %d" % (planned, EVENTS_TARGET))
@@ -170,25 +446,35 @@ def report(arguments):
         problems.append("%d of %d planned events passed the bit-exact check" % (passed, planned))
     if measured != planned:
         problems.append("latency measured on %d of %d planned events" % (measured, planned))
-    if len(latencies) != 1:
-        problems.append("latency takes %d values" % len(latencies))
-    elif max(latencies) > LATENCY_TARGET:
-        problems.append("latency %d exceeds %d cycles" % (max(latencies), LATENCY_TARGET))
+    if len(values) != 1:
+        problems.append("latency takes %d values" % len(values))
+    elif max(values) > LATENCY_TARGET:
+        problems.append("latency %d exceeds %d cycles" % (max(values), LATENCY_TARGET))
 
     lines = ["Vertex finder throughput and latency",
              "Target: %d generated events back to back, one close every %d cycles, every one bit-exact with the "
              "model, one latency value of at most %d cycles from the last input word to the last output word"
              % (EVENTS_TARGET, vtx_generator.EVENT_INTERVAL, LATENCY_TARGET), "",
-             "Chunks (each one simulation from reset, events back to back):"]
+             "Segments of the stream (one simulation from one reset, events back to back, the configuration of "
+             "each segment committed at the accept edge of the last event before it, COMMIT written the given "
+             "number of cycles after the accept edge of the event before that):"]
     lines += rows
     lines.append("")
     lines.append("  events planned      %d" % planned)
     lines.append("  events bit-exact    %d passed, %d failed" % (passed, failed))
     lines.append("  events measured     %d" % measured)
     lines.append("  latency             %s" % ", ".join("%d cycles on %d events" % (value, count)
-                                                       for value, count in sorted(latencies.items())))
-    lines.append("  distinct latencies  %d" % len(latencies))
+                                                       for value, count in sorted(values.items())))
+    lines.append("  distinct latencies  %d" % len(values))
     lines.append("  close spacing       %d cycles" % vtx_generator.EVENT_INTERVAL)
+    if closes:
+        lines.append("  stream              1 simulation from 1 reset, %d segments, %d commits in the stream"
+                     % (len(segments), len(offsets)))
+    else:
+        lines.append("  stream              not run")
+    lines.append("  segment mode        %d of %d events carry their segment's OUTPUT_MODE" % (switched, planned))
+    if check is not None:
+        lines.append("  model check         %d passed, %d failed" % check)
     if arguments.seconds:
         lines.append("")
         lines.append("Run time in seconds:")
@@ -212,17 +498,24 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     command = commands.add_parser("plan")
     command.add_argument("events", type=int)
-    command.add_argument("chunks", type=int)
+    command.add_argument("segments", type=int)
     command.add_argument("seed", type=int)
     command.add_argument("folder")
-    for name in ("chunk", "measure"):
-        command = commands.add_parser(name)
-        command.add_argument("folder")
+    command = commands.add_parser("segment")
+    command.add_argument("folder")
+    command.add_argument("index", type=int)
+    command = commands.add_parser("follow")
+    command.add_argument("log")
+    command.add_argument("status")
+    command = commands.add_parser("measure")
+    command.add_argument("folder")
     command = commands.add_parser("report")
     command.add_argument("folder")
     command.add_argument("--seconds", nargs="*", default=[])
+    command.add_argument("--problem", action="append", default=[])
     arguments = parser.parse_args()
-    return {"plan": plan, "chunk": chunk, "measure": measure, "report": report}[arguments.command](arguments)
+    handlers = {"plan": plan, "segment": segment, "follow": follow, "measure": measure, "report": report}
+    return handlers[arguments.command](arguments)
 
 
 if __name__ == "__main__":
