@@ -96,7 +96,7 @@ throughput:
 coverage: coverage-correlator vtx-coverage
 
 coverage-correlator:
-	bash dv/coverage/run_coverage.sh $(BUILD)
+	bash dv/coverage/run_coverage.sh correlator $(BUILD)/coverage
 
 formal: formal-correlator vtx-formal
 
@@ -162,7 +162,7 @@ vtx-throughput:
 	VTX_JOBS=$(JOBS) bash dv/vtx/throughput/run_throughput.sh $(BUILD)/vtx_throughput
 
 vtx-coverage:
-	bash dv/vtx/coverage/run_coverage.sh $(JOBS) $(BUILD)/vtx_coverage
+	FU_COVERAGE_JOBS=$(JOBS) bash dv/coverage/run_coverage.sh vtx $(BUILD)/vtx_coverage
 
 vtx-formal:
 	FORMAL_JOBS=$(JOBS) bash dv/formal/run_formal.sh $(BUILD)/vtx_formal dv/vtx/formal

@@ -160,7 +160,7 @@ The tests below break the input contract, stall the sink and reset the block in 
 Coverage tests
 --------------
 
-The tests below were added for gaps that the coverage run found. They are listed in ``dv/tests/tests_coverage.list``, and ``dv/coverage/run_coverage.sh`` runs them with ``tests.list``.
+The tests below were added for gaps that the coverage run found. They are listed in ``dv/tests/tests.list`` with the other tests, so the suite and the coverage run both run them.
 
 .. list-table:: Coverage tests
    :header-rows: 1
@@ -329,7 +329,7 @@ Code coverage
 Method
 ------
 
-``dv/coverage/run_coverage.sh`` builds the testbench with Verilator ``--coverage-line --coverage-user`` and the cover point module bound in, runs every test of ``tests.list`` and ``tests_coverage.list`` with its own coverage file, merges the files with ``verilator_coverage --write`` and annotates the sources with ``verilator_coverage --annotate-min 1``. ``dv/coverage/coverage_report.py`` then counts the files of ``rtl/fu.f`` only. Testbench and checker files are never counted.
+``dv/coverage/run_coverage.sh correlator`` reads its settings from ``dv/coverage/correlator.conf``. It builds the testbench with Verilator ``--coverage-line --coverage-user`` and the cover point module bound in, runs every test of ``tests.list`` with its own coverage file, merges the files with ``verilator_coverage --write`` and annotates the sources with ``verilator_coverage --annotate-min 1``. ``dv/coverage/coverage_report.py`` then counts the files of ``rtl/fu.f`` only. Testbench and checker files are never counted.
 
 A line counts when the annotation gives it a hit count, which Verilator does for every line inside an instrumented statement block, branch arm or case item. It is covered when at least one point attached to it was hit. A branch arm is every Verilator point that is not a plain block. These are the if and else arms, the arms of every ?: operator, every case item and the elsif arms. An arm is identified by file, line, column and kind, its counts are summed over all instances of the module, and it is covered when the sum is above zero. Continuous assignments without a ?: carry no point, so ``fu_top.v`` and ``fu_csr_mode_fields.v`` have none.
 

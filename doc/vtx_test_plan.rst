@@ -22,7 +22,7 @@ The suites of this plan run from the Makefile targets below.
 Target         Script                                Content
 ============== ===================================== ========================================================
 vtx-test-top   ``dv/vtx/run_suite.sh``               Every test of ``dv/vtx/tests.list``
-vtx-coverage   ``dv/vtx/coverage/run_coverage.sh``   Line, branch and cover point coverage of the same tests
+vtx-coverage   ``dv/coverage/run_coverage.sh vtx``   Line, branch and cover point coverage of the same tests
 vtx-mutants    ``dv/vtx/mutants/run_vtx_mutants.sh`` The mutant table of ``dv/vtx/mutants``
 ============== ===================================== ========================================================
 
@@ -170,7 +170,7 @@ The tests below cover the register map, the sticky bits and reset.
 Cover points
 ============
 
-The cover points are concurrent cover properties in ``dv/vtx/coverage/fu_vtx_cover.sv``. One cover module per unit is bound into that unit for the coverage build only, so the cover points see the unit's own signals. The description of each point is the comment line above its label. The hits and the number of tests that hit each point, given in the table below, were read from the merged coverage database of ``make vtx-coverage`` (``dv/vtx/coverage/run_coverage.sh``) over the 44 tests of ``dv/vtx/tests.list``.
+The cover points are concurrent cover properties in ``dv/vtx/coverage/fu_vtx_cover.sv``. One cover module per unit is bound into that unit for the coverage build only, so the cover points see the unit's own signals. The description of each point is the comment line above its label. The hits and the number of tests that hit each point, given in the table below, were read from the merged coverage database of ``make vtx-coverage`` (``dv/coverage/run_coverage.sh vtx``) over the 44 tests of ``dv/vtx/tests.list``.
 
 ========================== ==== ==================================== ===== =====
 Cover point                Unit Description                          Hits  Tests
@@ -235,7 +235,7 @@ The bound checkers of ``dv/vtx/checkers`` carry a few cover properties of their 
 Code coverage
 =============
 
-``dv/vtx/coverage/run_coverage.sh [jobs] [build folder]`` builds the testbench of ``dv/vtx/tb`` with the same sources and options as ``dv/vtx/run_test.sh``, adds Verilator ``--coverage-line --coverage-user`` and the cover modules, and runs every test of ``dv/vtx/tests.list`` with its own coverage file. ``verilator_coverage --write`` merges the files and ``verilator_coverage --annotate`` annotates the sources. ``dv/vtx/coverage/vtx_coverage_report.py`` counts the files of ``rtl/fu_vtx.f`` that match ``rtl/fu_vtx_*.v`` with the functions of the correlator's ``dv/coverage/coverage_report.py``, so lines, branch arms and exclusions are counted as in the correlator's report. The shared ``fu_ram_1r1w.v`` and ``fu_reset_sync.v`` are counted by the correlator's coverage run. Testbench, checker and cover files are never counted.
+``dv/coverage/run_coverage.sh vtx [build folder]`` runs the coverage script that both blocks share, with the vertex finder's settings from ``dv/coverage/vtx.conf``, and ``make vtx-coverage`` runs ``JOBS`` tests at once. It builds the testbench of ``dv/vtx/tb`` with the same sources and options as ``dv/vtx/run_test.sh``, adds Verilator ``--coverage-line --coverage-user`` and the cover modules, and runs every test of ``dv/vtx/tests.list`` with its own coverage file. ``verilator_coverage --write`` merges the files and ``verilator_coverage --annotate`` annotates the sources. ``dv/coverage/coverage_report.py`` counts the files of ``rtl/fu_vtx.f`` that match ``rtl/fu_vtx_*.v``, so lines, branch arms and exclusions are counted as in the correlator's report. The shared ``fu_ram_1r1w.v`` and ``fu_reset_sync.v`` are counted by the correlator's coverage run. Testbench, checker and cover files are never counted.
 
 The run fails below 90 % of lines or of branch arms, when a cover point is never hit, when a test fails that is not listed in ``dv/vtx/known_issues.list``, and when a report section cannot be made (a missing tool, file or annotation, an unparsed line of the coverage data, or an exclusion that no longer matches its RTL line).
 
@@ -252,7 +252,7 @@ The run fails below 90 % of lines or of branch arms, when a cover point is never
    * - The nine ``default`` arms of ``fu_vtx_reciprocal.v``
      - The eight inner cases list all 32 values of their 5-bit selector and the outer case all 8 values of its 3-bit selector, so no default is reachable
 
-The figures below were measured by ``make vtx-coverage`` (``dv/vtx/coverage/run_coverage.sh 4``) over the 44 tests of ``dv/vtx/tests.list``, all passing. Without any exclusion the same run covers 811 of 832 lines (97.48 %) and 446 of 455 branch arms (98.02 %), and the uncovered lines and arms are exactly the excluded ones.
+The figures below were measured by ``make vtx-coverage`` with 4 jobs over the 44 tests of ``dv/vtx/tests.list``, all passing. Without any exclusion the same run covers 811 of 832 lines (97.48 %) and 446 of 455 branch arms (98.02 %), and the uncovered lines and arms are exactly the excluded ones.
 
 .. list-table:: Code coverage of rtl/fu_vtx_*.v
    :header-rows: 1

@@ -13,7 +13,7 @@ out=${1:-${FU_SYNTH_OUT:-$root/build/synth}}
 mkdir -p "$out"
 FU_SYNTH_OUT=$(cd "$out" && pwd)
 export FU_SYNTH_OUT
-export FU_SYNTH_SDC=${FU_SYNTH_SDC:-$root/syn/$FU_SYNTH_TOP.sdc}
+export FU_SYNTH_SDC=${FU_SYNTH_SDC:-$root/syn/fu_constraints.sdc}
 export FU_SYNTH_PERIOD=${FU_SYNTH_PERIOD:-2353}
 # Targets of the top level and the make target that reports them
 export FU_SYNTH_CELL_LIMIT=${FU_SYNTH_CELL_LIMIT:-120000}

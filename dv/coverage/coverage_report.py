@@ -5,18 +5,18 @@
 # =============================================================================
 
 import argparse
+import fnmatch
 import os
 import re
 import sys
-
-LINE_TARGET = 90.0
-BRANCH_TARGET = 90.0
 
 ANNOTATED_SOURCE = re.compile(r"^([ %~])(\d{6,}) (.*)$")
 ANNOTATED_POINT = re.compile(r"^[+-]\d{6,}  point: ")
 PLAIN_SOURCE = re.compile(r"^ {8}(.*)$")
 ANNOTATION_TITLE = "// verilator_coverage annotation"
 COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
+COVER_DESCRIPTION = re.compile(r"^\s*//\s*(.+?)\s*\n\s*(c_\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
+COVER_MODULE = re.compile(r"^module\s+(\w+)", re.MULTILINE)
 
 
 # -----------------------------------------------------------------------------
@@ -52,6 +52,16 @@ def branch_points(points, rtl_files):
         key = (fields["f"], int(fields["l"]), int(fields.get("n", "0")), fields["t"], fields["o"])
         arms[key] = arms.get(key, 0) + count
     return arms
+
+
+def user_points(points):
+    result = {}
+    for fields, count in points:
+        if fields["t"] != "user":
+            continue
+        key = (fields["f"], fields["o"])
+        result[key] = result.get(key, 0) + count
+    return result
 
 
 # -----------------------------------------------------------------------------
@@ -145,21 +155,63 @@ def excluded(entries, name, line):
 
 
 # -----------------------------------------------------------------------------
+# Inputs
+# -----------------------------------------------------------------------------
+def rtl_files_of(file_list, pattern):
+    with open(file_list, encoding="utf-8") as handle:
+        names = [text.strip() for text in handle
+                 if text.strip() and not re.match(r"^\s*(#|//|[-+])", text)]
+    return [name for name in names if fnmatch.fnmatch(name, pattern)]
+
+
+def read_lines(path):
+    with open(path, encoding="utf-8") as handle:
+        return [text.rstrip("\n") for text in handle if text.strip()]
+
+
+def known_issues(path):
+    if not path or not os.path.isfile(path):
+        return set()
+    names = set()
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            if text.strip() and not text.lstrip().startswith("#"):
+                names.add(text.split()[0])
+    return names
+
+
+def test_name(result):
+    words = result.split()
+    return words[1].rstrip(":") if len(words) > 1 else ""
+
+
+# -----------------------------------------------------------------------------
 # Cover points
 # -----------------------------------------------------------------------------
-def plan_cover_labels(path):
+def cover_plan(path):
+    """Labels, and (label, cover module, description) of the described ones, in file order."""
     with open(path, encoding="utf-8") as handle:
-        return COVER_LABEL.findall(handle.read())
+        text = handle.read()
+    modules = [(match.start(), match.group(1)) for match in COVER_MODULE.finditer(text)]
+    described = []
+    for match in COVER_DESCRIPTION.finditer(text):
+        owner = [name for start, name in modules if start < match.start()]
+        described.append((match.group(2), owner[-1] if owner else "-", match.group(1)))
+    labels = []
+    for match in COVER_LABEL.finditer(text):
+        owner = [name for start, name in modules if start < match.start()]
+        labels.append((match.group(1), owner[-1] if owner else "-"))
+    properties = len(re.findall(r"\bcover\s+property\b", text))
+    return labels, described, properties
 
 
-def user_points(points):
-    result = {}
-    for fields, count in points:
-        if fields["t"] != "user":
-            continue
-        key = (fields["f"], fields["o"])
-        result[key] = result.get(key, 0) + count
-    return result
+def unit_of(module, modules):
+    """Unit column of a cover point, shown when the cover file holds several modules."""
+    if len(modules) < 2:
+        return None
+    prefix = os.path.commonprefix(sorted(modules))
+    prefix = prefix[:prefix.rfind("_") + 1]
+    return module[len(prefix):].replace("_cover", "") or module
 
 
 def read_log_cover(path):
@@ -176,6 +228,16 @@ def read_log_cover(path):
     return points, tests, problems
 
 
+def rst_table(header, rows):
+    widths = [max(len(row[index]) for row in rows + [header]) for index in range(len(header))]
+    rule = " ".join("=" * width for width in widths)
+    table = [rule, " ".join(text.ljust(width) for text, width in zip(header, widths)).rstrip(), rule]
+    for row in rows:
+        table.append(" ".join(text.ljust(width) for text, width in zip(row, widths)).rstrip())
+    table.append(rule)
+    return table
+
+
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
@@ -184,45 +246,51 @@ def percent(covered, total):
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Coverage report of the RTL")
+    parser = argparse.ArgumentParser(description="Coverage report of a block's RTL")
+    parser.add_argument("--title", required=True, help="block name in the report title")
+    parser.add_argument("--target", required=True, help="make target that runs the report")
     parser.add_argument("--merged", required=True)
     parser.add_argument("--annotate", required=True)
     parser.add_argument("--annotate-summary", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--file-list", required=True)
+    parser.add_argument("--rtl-pattern", required=True, help="files of the list that are counted")
     parser.add_argument("--cover-source", required=True)
-    parser.add_argument("--log-cover", required=True)
+    parser.add_argument("--line-target", type=float, required=True)
+    parser.add_argument("--branch-target", type=float, required=True)
     parser.add_argument("--results", required=True)
     parser.add_argument("--tests", required=True)
+    parser.add_argument("--log-cover", help="stimulus cover points counted from the logs")
+    parser.add_argument("--log-cover-script", default="-", help="script that counted them")
+    parser.add_argument("--known-issues", help="tests whose failure does not fail the run")
+    parser.add_argument("--plan-table", help="write the cover point table as reStructuredText here")
     parser.add_argument("--report", required=True)
     args = parser.parse_args(argv)
 
     failures = []
     out = []
 
-    with open(args.file_list, encoding="utf-8") as handle:
-        rtl_files = [text.strip() for text in handle
-                     if text.strip() and not re.match(r"^\s*(#|//|[-+])", text)]
-    rtl_files = [name for name in rtl_files if name.startswith("rtl/") and name.endswith(".v")]
+    rtl_files = rtl_files_of(args.file_list, args.rtl_pattern)
     if not rtl_files:
-        failures.append("no RTL file found in %s" % args.file_list)
+        failures.append("no file of %s matches %s" % (args.file_list, args.rtl_pattern))
 
     # Tests
-    with open(args.tests, encoding="utf-8") as handle:
-        tests = [text.strip() for text in handle if text.strip()]
-    with open(args.results, encoding="utf-8") as handle:
-        results = [text.rstrip("\n") for text in handle if text.strip()]
+    tests = read_lines(args.tests)
+    results = read_lines(args.results)
+    known = known_issues(args.known_issues)
     passed = [text for text in results if text.startswith("PASS ")]
     failed = [text for text in results if not text.startswith("PASS ")]
     if len(results) != len(tests):
         failures.append("%d tests listed, %d results" % (len(tests), len(results)))
     for text in failed:
-        failures.append("test failed: %s" % text)
+        if test_name(text) not in known:
+            failures.append("test failed: %s" % text)
 
     try:
         points = read_points(args.merged)
     except (OSError, ValueError) as error:
         print("error: %s" % error)
+        print("coverage: FAIL")
         return 1
 
     # Lines
@@ -245,14 +313,13 @@ def main(argv=None):
                 entry["covered"] = sum(1 for line in spanned if lines[line])
                 if not spanned:
                     failures.append("exclusions.txt:%d: the range holds no annotated line" % entry["line"])
-        line_excluded = len(lines) - len(counted)
         with open(name, encoding="utf-8") as handle:
             source = handle.read().split("\n")
         for line, covered in sorted(counted.items()):
             if not covered:
                 uncovered_lines.append("%s:%d: %s" % (name, line, source[line - 1].strip()))
         per_file.append({"file": name, "lines": len(counted), "lines_hit": sum(counted.values()),
-                         "lines_excluded": line_excluded})
+                         "lines_excluded": len(lines) - len(counted)})
 
     # Branches
     arms = branch_points(points, set(rtl_files))
@@ -281,27 +348,33 @@ def main(argv=None):
     branch_percent = percent(total_branches_hit, total_branches)
     if total_lines == 0 or total_branches == 0:
         failures.append("no line or branch point of the RTL was found")
-    if line_percent < LINE_TARGET:
-        failures.append("line coverage %.2f%% is below %.0f%%" % (line_percent, LINE_TARGET))
-    if branch_percent < BRANCH_TARGET:
-        failures.append("branch coverage %.2f%% is below %.0f%%" % (branch_percent, BRANCH_TARGET))
+    if line_percent < args.line_target:
+        failures.append("line coverage %.2f%% is below %.0f%%" % (line_percent, args.line_target))
+    if branch_percent < args.branch_target:
+        failures.append("branch coverage %.2f%% is below %.0f%%" % (branch_percent, args.branch_target))
     for entry in entries:
         if not any(entry["file"] == row["file"] for row in per_file):
             failures.append("exclusions.txt:%d: %s has no coverage points" % (entry["line"], entry["file"]))
 
-    # Cover points
-    labels = plan_cover_labels(args.cover_source)
-    with open(args.cover_source, encoding="utf-8") as handle:
-        properties = len(re.findall(r"\bcover\s+property\b", handle.read()))
+    # Test plan cover points
+    labels, described, properties = cover_plan(args.cover_source)
+    names = [label for label, _ in labels]
     if not labels:
         failures.append("no cover property found in %s" % args.cover_source)
     if properties != len(labels):
         failures.append("%d cover properties in %s, %d of them labelled c_*" % (properties, args.cover_source,
                                                                            len(labels)))
+    if args.plan_table and len(described) != len(labels):
+        failures.append("%d cover points in %s, %d with a description" % (len(labels), args.cover_source,
+                                                                         len(described)))
+    if len(set(names)) != len(names):
+        failures.append("a cover point label appears twice in %s" % args.cover_source)
+    descriptions = {label: description for label, _, description in described}
+    modules = sorted(set(module for _, module in labels))
     users = user_points(points)
     cover_file = os.path.relpath(args.cover_source)
     folder = os.path.join(os.path.dirname(args.merged), "tests")
-    per_test = {label: [] for label in labels}
+    per_test = {label: [] for label in names}
     for test in tests:
         path = os.path.join(folder, test, "coverage.dat")
         if not os.path.isfile(path):
@@ -310,44 +383,61 @@ def main(argv=None):
             if point_file == cover_file and label in per_test and count > 0:
                 per_test[label].append(test)
     plan_rows = []
-    for label in labels:
+    for label, module in labels:
         if (cover_file, label) not in users:
             failures.append("cover point %s missing from the coverage data" % label)
-            plan_rows.append((label, "missing", []))
-            continue
-        count = users[(cover_file, label)]
-        plan_rows.append((label, count, per_test[label]))
-        if count == 0:
-            failures.append("cover point %s never hit" % label)
+            count = "missing"
+        else:
+            count = users[(cover_file, label)]
+            if count == 0:
+                failures.append("cover point %s never hit" % label)
+        plan_rows.append((label, unit_of(module, modules), descriptions.get(label, "-"), count, per_test[label]))
     checker_rows = sorted((point_file, label, count) for (point_file, label), count in users.items()
                           if point_file != cover_file)
+    plan_hit = sum(1 for row in plan_rows if isinstance(row[3], int) and row[3] > 0)
+    points_total = len(plan_rows)
+    points_hit = plan_hit
 
-    log_points, log_tests, log_problems = read_log_cover(args.log_cover)
-    if not log_points:
-        failures.append("no log cover point in %s" % args.log_cover)
-    for problem in log_problems:
-        failures.append("log cover: %s" % problem)
-    for name, (count, _, _) in log_points.items():
-        if count == 0:
-            failures.append("log cover point %s never hit" % name)
+    # Stimulus cover points
+    log_points, log_tests = {}, {}
+    if args.log_cover:
+        log_points, log_tests, log_problems = read_log_cover(args.log_cover)
+        if not log_points:
+            failures.append("no log cover point in %s" % args.log_cover)
+        for problem in log_problems:
+            failures.append("log cover: %s" % problem)
+        for name, (count, _, _) in log_points.items():
+            if count == 0:
+                failures.append("log cover point %s never hit" % name)
+        points_total += len(log_points)
+        points_hit += sum(1 for count, _, _ in log_points.values() if count > 0)
 
     # -------------------------------------------------------------------------
     # Text
     # -------------------------------------------------------------------------
-    out.append("Fusilier-PF coverage report (dv/coverage/run_coverage.sh)")
+    sections = []
+
+    def section(title):
+        sections.append(title)
+        if len(sections) > 1:
+            out.append("")
+        out.append("%d. %s" % (len(sections), title))
+        out.append("")
+
+    out.append("%s coverage report (make %s)" % (args.title, args.target))
     out.append("")
-    out.append("1. Run")
-    out.append("")
+    section("Run")
     out.append("Tests run with coverage on: %d, passed %d, failed %d." % (len(tests), len(passed), len(failed)))
     for text in results:
-        out.append("  " + text)
-    out.append("")
-    out.append("2. Method")
-    out.append("")
+        note = " (known issue, does not fail the run)" if not text.startswith("PASS ") and \
+            test_name(text) in known else ""
+        out.append("  " + text + note)
+
+    section("Method")
     out.append("The testbench is built with Verilator --coverage-line --coverage-user. Each test writes")
     out.append("its own .dat file, verilator_coverage --write merges them, and verilator_coverage")
     out.append("--annotate --annotate-all --annotate-points annotates the sources. Only the files of")
-    out.append("%s under rtl/ are counted, never dv/." % args.file_list)
+    out.append("%s that match %s are counted, never dv/." % (args.file_list, args.rtl_pattern))
     out.append("")
     out.append("Lines: a source line counts when the annotation prints a hit count in front of it,")
     out.append("which it does for every line inside a statement block, branch arm or case item")
@@ -370,9 +460,8 @@ def main(argv=None):
         for text in handle:
             if "lines with all attached points covered" in text:
                 out.append("  " + text.strip())
-    out.append("")
-    out.append("3. Line and branch coverage per file")
-    out.append("")
+
+    section("Line and branch coverage per file")
     out.append("%-28s %17s %8s %17s %8s %5s %5s" % ("File", "Lines hit/total", "Lines %", "Branches hit/total",
                                                     "Br. %", "Excl.", "Excl."))
     out.append("%-28s %17s %8s %17s %8s %5s %5s" % ("", "", "", "", "", "lines", "arms"))
@@ -394,9 +483,8 @@ def main(argv=None):
         out.append("  %-28s %s" % (name, note))
     if not no_points:
         out.append("  none")
-    out.append("")
-    out.append("4. Exclusions (dv/coverage/exclusions.txt)")
-    out.append("")
+
+    section("Exclusions (%s)" % args.exclusions)
     out.append("Each entry gives its lines now, the annotated lines it removes and how many of them were hit.")
     out.append("A hit on an excluded line is listed for review and does not change the verdict.")
     out.append("")
@@ -405,49 +493,61 @@ def main(argv=None):
                                                        entry.get("lines", 0), entry["covered"], entry["reason"]))
     if not entries:
         out.append("  none")
-    out.append("")
-    out.append("5. Test plan cover points (dv/tb/fu_tb_cover.sv)")
-    out.append("")
-    out.append("%-34s %10s %6s  %s" % ("Cover point", "Hits", "Tests", "First tests that hit it"))
-    for label, count, names in plan_rows:
-        out.append("%-34s %10s %6d  %s" % (label, count, len(names), " ".join(names[:4]) or "-"))
-    out.append("")
-    out.append("6. Stimulus cover points from the logs (dv/coverage/log_cover.py)")
-    out.append("")
-    out.append("%-26s %10s %6s  %s" % ("Cover point", "Hits", "Tests", "Meaning"))
-    for name, (count, test_count, description) in log_points.items():
-        out.append("%-26s %10d %6d  %s" % (name, count, test_count, description))
-        out.append("%-26s %10s %6s  tests: %s" % ("", "", "", " ".join(log_tests.get(name, "-").split(",")[:4])))
-    out.append("")
-    out.append("7. Cover properties of the bound checkers (information, not part of the verdict)")
-    out.append("")
+
+    section("Test plan cover points (%s)" % args.cover_source)
+    if len(modules) > 1:
+        out.append("%-34s %-9s %10s %6s  %s" % ("Cover point", "Unit", "Hits", "Tests", "First tests that hit it"))
+        for label, unit, _, count, tested in plan_rows:
+            out.append("%-34s %-9s %10s %6d  %s" % (label, unit, count, len(tested), " ".join(tested[:4]) or "-"))
+    else:
+        out.append("%-34s %10s %6s  %s" % ("Cover point", "Hits", "Tests", "First tests that hit it"))
+        for label, _, _, count, tested in plan_rows:
+            out.append("%-34s %10s %6d  %s" % (label, count, len(tested), " ".join(tested[:4]) or "-"))
+    out.append("Cover points hit: %d of %d." % (plan_hit, len(plan_rows)))
+
+    if args.log_cover:
+        section("Stimulus cover points from the logs (%s)" % args.log_cover_script)
+        out.append("%-26s %10s %6s  %s" % ("Cover point", "Hits", "Tests", "Meaning"))
+        for name, (count, test_count, description) in log_points.items():
+            out.append("%-26s %10d %6d  %s" % (name, count, test_count, description))
+            out.append("%-26s %10s %6s  tests: %s" % ("", "", "", " ".join(log_tests.get(name, "-").split(",")[:4])))
+
+    section("Cover properties of the bound checkers (information, not part of the verdict)")
     for point_file, label, count in checker_rows:
-        out.append("  %-34s %-28s %10d" % (point_file, label, count))
-    out.append("")
-    out.append("8. Uncovered lines")
-    out.append("")
+        out.append("  %-44s %-28s %10d" % (point_file, label, count))
+    if not checker_rows:
+        out.append("  none")
+
+    section("Uncovered lines")
     out.extend("  " + text for text in uncovered_lines)
     if not uncovered_lines:
         out.append("  none")
-    out.append("")
-    out.append("9. Uncovered branch arms")
-    out.append("")
+
+    section("Uncovered branch arms")
     out.extend("  " + text for text in uncovered_arms)
     if not uncovered_arms:
         out.append("  none")
-    out.append("")
-    out.append("10. Verdict")
-    out.append("")
-    out.append("Line coverage %.2f%% (target %.0f%%), branch coverage %.2f%% (target %.0f%%)." % (
-        line_percent, LINE_TARGET, branch_percent, BRANCH_TARGET))
+
+    section("Verdict")
+    out.append("Line coverage %.2f%% (target %.0f%%), branch coverage %.2f%% (target %.0f%%), "
+               "cover points hit %d of %d." % (line_percent, args.line_target, branch_percent, args.branch_target,
+                                               points_hit, points_total))
     for failure in failures:
         out.append("FAIL " + failure)
     out.append("coverage: %s" % ("PASS" if not failures else "FAIL"))
 
-    text = "\n".join(out) + "\n"
     with open(args.report, "w", encoding="utf-8") as handle:
-        handle.write(text)
-    print("line coverage %.2f%%, branch coverage %.2f%%" % (line_percent, branch_percent))
+        handle.write("\n".join(out) + "\n")
+
+    if args.plan_table:
+        rows = [(label, unit or "-", description, str(count), str(len(tested)))
+                for label, unit, description, count, tested in plan_rows]
+        table = rst_table(("Cover point", "Unit", "Description", "Hits", "Tests"), rows)
+        with open(args.plan_table, "w", encoding="utf-8") as handle:
+            handle.write("\n".join(table) + "\n")
+
+    print("line coverage %.2f%%, branch coverage %.2f%%, cover points %d of %d" % (
+        line_percent, branch_percent, points_hit, points_total))
     for failure in failures:
         print("FAIL " + failure)
     print("coverage: %s" % ("PASS" if not failures else "FAIL"))

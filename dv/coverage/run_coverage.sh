@@ -1,25 +1,33 @@
 #!/usr/bin/env bash
 # =============================================================================
 # run_coverage.sh
-# Line, branch and cover point coverage of the suite
+# Line, branch and cover point coverage of a block's suite
 # =============================================================================
 #
-# Usage: dv/coverage/run_coverage.sh [build folder]
-# The build folder defaults to build/ at the repository root, and every file
-# of this run goes to <build folder>/coverage. FU_COVERAGE_JOBS sets the number
-# of tests run at once (default 2).
+# Usage: dv/coverage/run_coverage.sh <correlator | vtx> [build folder]
+# The block's settings come from dv/coverage/<block>.conf, which also names
+# the default build folder. FU_COVERAGE_JOBS sets the number of tests run at
+# once (default 2).
 
 set -u -o pipefail
 
 repository=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$repository" || exit 2
 
-build=${1:-build}
+block=${1:-}
+settings=dv/coverage/$block.conf
+if [ -z "$block" ] || [ ! -f "$settings" ]; then
+  echo "usage: $0 <correlator | vtx> [build folder]" >&2
+  exit 2
+fi
+shopt -s nullglob
+source "$settings"
+
 jobs=${FU_COVERAGE_JOBS:-2}
-mkdir -p "$build/coverage"
-build=$(cd "$build/coverage" && pwd)
-simulator="$build/verilator/Vtb_top"
-test_lists=(dv/tests/tests.list dv/tests/tests_coverage.list)
+build=${2:-$default_build}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+simulator="$build/verilator/V$testbench_top"
 
 for tool in verilator verilator_coverage python3; do
   if ! command -v "$tool" > /dev/null; then
@@ -27,8 +35,12 @@ for tool in verilator verilator_coverage python3; do
     exit 1
   fi
 done
-for file in rtl/fu.f dv/tests/tests.list dv/model/fu_check.py dv/coverage/exclusions.txt \
-    dv/coverage/coverage_report.py dv/coverage/log_cover.py dv/tb/fu_tb_cover.sv; do
+if [ ${#test_lists[@]} -eq 0 ]; then
+  echo "error: $settings names no test list" >&2
+  exit 1
+fi
+for file in "$file_list" "${test_lists[@]}" "$generator" "$checker" "$exclusions" "${testbench[@]}" \
+    "${cover[@]}" "$cover_points" dv/coverage/coverage_report.py ${log_cover:+"$log_cover"}; do
   if [ ! -f "$file" ]; then
     echo "error: $file not found" >&2
     exit 1
@@ -38,20 +50,19 @@ done
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
-# Same sources and options as dv/tests/run_test.sh, with coverage and the
-# cover point module bound into tb_top.
+# Same sources and options as the block's run_test.sh, with coverage and the
+# cover points bound in.
 build_testbench() {
-  local sources rtl_files arguments stamp="$build/verilator/arguments.txt"
-  shopt -s nullglob
-  rtl_files=$(grep -v -E '^\s*($|#|//|[-+])' rtl/fu.f)
-  sources=(rtl/fu.f rtl/include/*.vh dv/checkers/*.sv dv/formal/*_sva.sv dv/tb/*.sv dv/tb/*.svh dv/coverage/*.sv $rtl_files)
+  local sources rtl_files arguments folders stamp="$build/verilator/arguments.txt"
+  rtl_files=$(grep -v -E '^\s*($|#|//|[-+])' "$file_list")
+  sources=("$file_list" rtl/include/*.vh "${checkers[@]}" "$testbench_folder"/*.sv "$testbench_folder"/*.svh
+    "${cover[@]}" $rtl_files)
   arguments=(--binary --timing --assert -Wall -Wno-fatal -j 2
     --coverage-line --coverage-user
     --x-assign unique --x-initial unique
-    -Irtl/include -Idv/tb -f rtl/fu.f
-    dv/checkers/*.sv dv/formal/*_sva.sv dv/tb/fu_tb_if.sv dv/tb/fu_tb_pkg.sv dv/tb/fu_tb_logger.sv dv/tb/tb_top.sv
-    dv/tb/fu_tb_cover.sv dv/coverage/fu_tb_cover_bind.sv
-    --top-module tb_top --Mdir "$build/verilator" -o Vtb_top)
+    -Irtl/include -I"$testbench_folder" -f "$file_list"
+    "${checkers[@]}" "${testbench[@]}" "${cover[@]}"
+    --top-module "$testbench_top" --Mdir "$build/verilator" -o "V$testbench_top")
   if [ -x "$simulator" ] && [ "$(cat "$stamp" 2>/dev/null)" = "${arguments[*]}" ]; then
     local stale=0 file
     for file in "${sources[@]}"; do
@@ -60,13 +71,16 @@ build_testbench() {
     [ $stale -eq 0 ] && return 0
   fi
   if ! verilator "${arguments[@]}" > "$build/verilator.log" 2>&1; then
-    cat "$build/verilator.log" >&2
-    echo "error: coverage testbench build failed" >&2
+    tail -n 40 "$build/verilator.log" >&2
+    echo "error: coverage testbench build failed, see $build/verilator.log" >&2
     return 1
   fi
-  if grep -E '^%(Warning|Error)[^:]*: dv/(tb|coverage)/' "$build/verilator.log" >&2; then
+  # Warnings in the testbench and cover files fail the build. Those of the
+  # design and checkers are the lint target's job.
+  folders=$(printf '%s\n' "$testbench_folder" "${cover[@]%/*}" | sort -u | paste -s -d '|')
+  if grep -E "^%(Warning|Error)[^:]*: ($folders)/" "$build/verilator.log" >&2; then
     rm -f "$simulator"
-    echo "error: testbench warnings, see $build/verilator.log" >&2
+    echo "error: testbench or cover point warnings, see $build/verilator.log" >&2
     return 1
   fi
   echo "${arguments[*]}" > "$stamp"
@@ -76,15 +90,24 @@ build_testbench() {
 # One test
 # -----------------------------------------------------------------------------
 run_one() {
-  local name=$1 folder="$build/tests/$1" seed closes
+  local name=$1 folder="$build/tests/$1" seed line key option presence value status summary expect=()
   rm -rf "$folder"
   mkdir -p "$folder"
-  if ! python3 dv/tests/gen_cases.py "$name" "$folder/scenario.txt" > "$folder/generate.out" 2>&1; then
+  if ! python3 "$generator" "$name" "$folder/scenario.txt" > "$folder/generate.out" 2>&1; then
     echo "FAIL $name: scenario generation"
     return 1
   fi
   seed=$(awk '$1 == "SEED" { print $2; exit }' "$folder/scenario.txt")
-  closes=$(awk '$1 == "CLOSES" { print $2; exit }' "$folder/scenario.txt")
+  while read -r line; do
+    read -r key option presence <<< "$line"
+    value=$(awk -v key="$key" '$1 == key { print $2; exit }' "$folder/scenario.txt")
+    if [ -n "$value" ]; then
+      expect+=("$option" "$value")
+    elif [ "$presence" = required ]; then
+      echo "FAIL $name: scenario has no $key line"
+      return 1
+    fi
+  done <<< "$expectation_lines"
   if ! "$simulator" +scenario="$folder/scenario.txt" +log="$folder/sim.log" \
       +verilator+rand+reset+2 +verilator+seed+"$seed" \
       +verilator+coverage+file+"$folder/coverage.dat" > "$folder/sim.out" 2>&1; then
@@ -95,11 +118,15 @@ run_one() {
     echo "FAIL $name: no coverage data"
     return 1
   fi
-  if ! python3 dv/model/fu_check.py "$folder/sim.log" --expect-events "${closes:?}" > "$folder/check.out" 2>&1; then
-    echo "FAIL $name: check ($(tail -n 1 "$folder/check.out"))"
+  python3 "$checker" "$folder/sim.log" "${expect[@]}" > "$folder/check.out" 2>&1
+  status=$?
+  summary=$(awk 'sub(/^check: /, "") { text = text (text == "" ? "" : ", ") $0 } END { print text }' \
+    "$folder/check.out")
+  if [ $status -ne 0 ]; then
+    echo "FAIL $name: check${summary:+ ($summary)}, see $folder/check.out"
     return 1
   fi
-  echo "PASS $name: $(tail -n 1 "$folder/check.out")"
+  echo "PASS $name: $summary"
 }
 
 # -----------------------------------------------------------------------------
@@ -109,17 +136,11 @@ build_testbench || exit 1
 rm -rf "$build/tests" "$build/annotate" "$build/merged.dat" "$build/report.txt"
 mkdir -p "$build/tests"
 
-: > "$build/tests.txt"
-for list in "${test_lists[@]}"; do
-  [ -f "$list" ] || continue
-  while read -r name _; do
-    case "$name" in ''|\#*) continue ;; esac
-    grep -q -x -F "$name" "$build/tests.txt" || echo "$name" >> "$build/tests.txt"
-  done < "$list"
-done
+grep -h -v -E '^\s*(#|$)' "${test_lists[@]}" | awk '!seen[$1]++ { print $1 }' > "$build/tests.txt"
 
 export -f run_one
-export build simulator
+expectation_lines=$(printf '%s\n' "${expectations[@]}")
+export build simulator generator checker expectation_lines
 xargs -P "$jobs" -I{} bash -c 'run_one "$1"' _ {} < "$build/tests.txt" > "$build/results.txt"
 sort -k2 "$build/results.txt" -o "$build/results.txt"
 cat "$build/results.txt"
@@ -147,19 +168,30 @@ if ! verilator_coverage --annotate "$build/annotate" --annotate-all --annotate-p
   exit 1
 fi
 
-python3 dv/coverage/log_cover.py --output "$build/log_cover.txt" \
-  $(sed "s|^|$build/tests/|; s|\$|/sim.log|" "$build/tests.txt") || exit 1
+options=()
+if [ -n "$log_cover" ]; then
+  python3 "$log_cover" --output "$build/log_cover.txt" \
+    $(sed "s|^|$build/tests/|; s|\$|/sim.log|" "$build/tests.txt") || exit 1
+  options+=(--log-cover "$build/log_cover.txt" --log-cover-script "$log_cover")
+fi
+[ -n "$known_issues" ] && [ -f "$known_issues" ] && options+=(--known-issues "$known_issues")
+[ -n "$plan_table" ] && options+=(--plan-table "$build/$plan_table")
 
 python3 dv/coverage/coverage_report.py \
+  --title "$title" \
+  --target "$target" \
   --merged "$build/merged.dat" \
   --annotate "$build/annotate" \
   --annotate-summary "$build/annotate.out" \
-  --exclusions dv/coverage/exclusions.txt \
-  --file-list rtl/fu.f \
-  --cover-source dv/tb/fu_tb_cover.sv \
-  --log-cover "$build/log_cover.txt" \
+  --exclusions "$exclusions" \
+  --file-list "$file_list" \
+  --rtl-pattern "$rtl_pattern" \
+  --cover-source "$cover_points" \
+  --line-target "$line_target" \
+  --branch-target "$branch_target" \
   --results "$build/results.txt" \
   --tests "$build/tests.txt" \
+  "${options[@]}" \
   --report "$build/report.txt"
 status=$?
 echo "report: $build/report.txt"

@@ -6,18 +6,14 @@
 
 import argparse
 import os
-import re
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from fu_log_check import (BIT, HEX16, LogChecker, check, event_result, parse_apb, parse_bit,  # noqa: E402
+                          parse_common)
+from fu_log_check import parse_log as parse_any_log  # noqa: E402
 from fu_model import LINKS, FuModel, Sizes  # noqa: E402
-
-HEX16 = re.compile(r"^[0-9a-fA-F]{16}$")
-HEX8  = re.compile(r"^[0-9a-fA-F]{8}$")
-HEX4  = re.compile(r"^[0-9a-fA-F]{4}$")
-HEX1  = re.compile(r"^[0-9a-fA-F]$")
-BIT   = ("0", "1")
 
 SIZE_KEYS = {"TRACKS": "tracks", "HADRONIC": "hadronic", "EM": "em", "MUONS": "muons",
              "CANDIDATES": "candidates"}
@@ -41,19 +37,14 @@ class Cycle:
 
 
 def parse_fields(kind, fields):
-    if kind == "RESET" or kind == "READY" or kind == "IRQ":
-        if len(fields) != 1 or fields[0] not in BIT:
-            return None
-        return int(fields[0])
+    if kind in ("RESET", "READY", "IRQ"):
+        return parse_bit(fields)
     if kind == "IN":
         if len(fields) != 3 or fields[0] not in LINKS or not HEX16.match(fields[1]) or fields[2] not in BIT:
             return None
         return fields[0], int(fields[1], 16), int(fields[2])
     if kind == "APB":
-        if (len(fields) != 5 or fields[0] not in ("W", "R") or not HEX4.match(fields[1])
-                or not HEX8.match(fields[2]) or not HEX1.match(fields[3]) or fields[4] not in BIT):
-            return None
-        return fields[0] == "W", int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4])
+        return parse_apb(fields, setup=False)
     if kind == "OUT":
         if len(fields) != 2 or not HEX16.match(fields[0]) or fields[1] not in BIT:
             return None
@@ -62,96 +53,35 @@ def parse_fields(kind, fields):
         if len(fields) != 1 or not HEX16.match(fields[0]):
             return None
         return int(fields[0], 16)
-    if kind == "END":
-        return True if not fields else None
-    if kind == "CONFIG":
-        settings = {}
-        for token in fields:
-            if "=" not in token:
-                return None
-            key, value = token.split("=", 1)
-            settings[key] = value
-        return settings
-    return None
+    return parse_common(kind, fields)
+
+
+def store_word(entry, kind, value, cycle):
+    link, tdata, tlast = value
+    problem = None
+    if link in entry.words:
+        problem = "second %s word in cycle %d" % (link, cycle)
+    entry.words[link] = (tdata, tlast)
+    return problem
 
 
 def parse_log(path):
     """Per-cycle contents of a log, its CONFIG settings, END cycle and parse errors."""
-    cycles = {}
-    config = {}
-    errors = []
-    end = None
-    first_kind = None
-    previous = -1
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            text = line.rstrip("\n")
-            tokens = text.split()
-            if end is not None:
-                errors.append("line %d: text after END: %r" % (number, text))
-                continue
-            if len(tokens) < 2 or not tokens[0].isdigit():
-                errors.append("line %d: unparsed: %r" % (number, text))
-                continue
-            cycle = int(tokens[0])
-            kind = tokens[1]
-            value = parse_fields(kind, tokens[2:])
-            if value is None:
-                errors.append("line %d: unparsed: %r" % (number, text))
-                continue
-            if cycle < previous:
-                errors.append("line %d: cycle %d out of order" % (number, cycle))
-                continue
-            previous = cycle
-            if kind == "CONFIG":
-                config.update(value)
-                continue
-            if first_kind is None:
-                first_kind = kind
-                if kind != "RESET":
-                    errors.append("line %d: first line is %s, not RESET" % (number, kind))
-            if kind == "END":
-                end = cycle
-                continue
-            entry = cycles.setdefault(cycle, Cycle())
-            if kind == "IN":
-                link, tdata, tlast = value
-                if link in entry.words:
-                    errors.append("line %d: second %s word in cycle %d" % (number, link, cycle))
-                entry.words[link] = (tdata, tlast)
-                continue
-            attribute = kind.lower()
-            if getattr(entry, attribute) is not None:
-                errors.append("line %d: second %s line in cycle %d" % (number, kind, cycle))
-            setattr(entry, attribute, value)
-    if end is None:
-        errors.append("no END line")
-    return cycles, config, end, errors
+    return parse_any_log(path, parse_fields, Cycle, ("IN",), store_word, reset_first=True)
 
 
 # -----------------------------------------------------------------------------
 # Replay
 # -----------------------------------------------------------------------------
 
-class Checker:
+class Checker(LogChecker):
     def __init__(self, cycles, config, end):
-        sizes = Sizes()
-        for key, name in SIZE_KEYS.items():
-            if key in config:
-                setattr(sizes, name, int(config[key]))
-        self.model = FuModel(sizes)
+        LogChecker.__init__(self, Sizes(), SIZE_KEYS, config)
+        self.model = FuModel(self.sizes)
         self.cycles = cycles
         self.end = end
-        self.failures = {}
-        self.global_failures = []
         self.unexpected_open = False
         self.observed = []
-
-    def fail(self, record, message):
-        if record is None:
-            self.global_failures.append(message)
-        else:
-            self.failures.setdefault(id(record), []).append(message)
 
     def out_mismatch(self, cycle, observed, expected):
         model = self.model
@@ -288,53 +218,47 @@ class Checker:
             expect.observe(data)
 
 
+    def event_lines(self):
+        lines = []
+        passed = 0
+        failed = 0
+        emitted = 0
+        for record in self.model.events:
+            problems = list(self.failures.get(id(record), []))
+            if record.fate == "emitted":
+                emitted += 1
+                latency = "latency %d" % (record.end - record.close)
+                result = "emitted"
+            elif record.fate == "dropped":
+                latency = "latency -"
+                result = "dropped at output in cycle %d" % record.end
+            elif record.fate == "discarded":
+                latency = "latency -"
+                result = "discarded at close"
+            elif record.fate == "reset":
+                latency = "latency -"
+                result = "lost in reset at cycle %d" % record.end
+            elif record.fate == "unpredictable":
+                latency = "latency -"
+                result = "cannot be modelled"
+                problems.append(record.error)
+            else:
+                latency = "latency -"
+                result = "still in flight at END"
+                problems.append("event did not complete before END")
+            if problems and record.fate in ("emitted", "pending", "dropped"):
+                latency = "%s, %s" % (latency.replace("latency", "expected latency"), self.seen_latency(record))
+            head = "event %04x C=%d %s" % (record.event_id, record.close, latency)
+            if event_result(lines, head, result, problems):
+                passed += 1
+            else:
+                failed += 1
+        return lines, passed, failed, emitted
+
+
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
-
-def event_lines(checker):
-    lines = []
-    passed = 0
-    failed = 0
-    emitted = 0
-    for record in checker.model.events:
-        problems = list(checker.failures.get(id(record), []))
-        if record.fate == "emitted":
-            emitted += 1
-            latency = "latency %d" % (record.end - record.close)
-            result = "emitted"
-        elif record.fate == "dropped":
-            latency = "latency -"
-            result = "dropped at output in cycle %d" % record.end
-        elif record.fate == "discarded":
-            latency = "latency -"
-            result = "discarded at close"
-        elif record.fate == "reset":
-            latency = "latency -"
-            result = "lost in reset at cycle %d" % record.end
-        elif record.fate == "unpredictable":
-            latency = "latency -"
-            result = "cannot be modelled"
-            problems.append(record.error)
-        else:
-            latency = "latency -"
-            result = "still in flight at END"
-            problems.append("event did not complete before END")
-        if problems:
-            failed += 1
-            if record.fate in ("emitted", "pending", "dropped"):
-                latency = "%s, %s" % (latency.replace("latency", "expected latency"), checker.seen_latency(record))
-            lines.append("event %04x C=%d %s FAIL %s: %s" % (record.event_id, record.close, latency, result,
-                                                          problems[0]))
-            for problem in problems[1:4]:
-                lines.append("    %s" % problem)
-            if len(problems) > 4:
-                lines.append("    ... %d more" % (len(problems) - 4))
-        else:
-            passed += 1
-            lines.append("event %04x C=%d %s pass %s" % (record.event_id, record.close, latency, result))
-    return lines, passed, failed, emitted
-
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Check a Fusilier-PF simulation log against the model")
@@ -344,47 +268,21 @@ def main(argv=None):
     parser.add_argument("--report", default=None)
     args = parser.parse_args(argv)
 
-    lines = []
-    try:
-        cycles, config, end, errors = parse_log(args.log)
-    except OSError as error:
-        print("check: cannot read %s: %s" % (args.log, error))
-        print("check: 0 passed, 1 failed")
-        return 1
+    def make_checker(cycles, config, end):
+        if end is None and cycles:
+            end = max(cycles)
+        return Checker(cycles, config, end)
 
-    if end is None and cycles:
-        end = max(cycles)
-    checker = Checker(cycles, config, end)
-    try:
-        checker.run()
-    except Exception as error:  # a model crash is a failure, never a pass
-        errors.append("model crashed: %r" % (error,))
+    def closing_checks(checker, emitted):
+        if args.expect_events is not None:
+            if len(checker.model.events) != args.expect_events:
+                return ["expected %d events, the model saw %d closes"
+                        % (args.expect_events, len(checker.model.events))]
+        elif emitted == 0:
+            return ["no event was emitted and compared"]
+        return []
 
-    if config:
-        lines.append("config %s" % " ".join("%s=%s" % item for item in sorted(config.items())))
-    event_report, passed, failed, emitted = event_lines(checker)
-    lines.extend(event_report)
-
-    others = errors + checker.global_failures
-    if args.expect_events is not None:
-        if len(checker.model.events) != args.expect_events:
-            others.append("expected %d events, the model saw %d closes"
-                          % (args.expect_events, len(checker.model.events)))
-    elif emitted == 0:
-        others.append("no event was emitted and compared")
-    for message in others[:GLOBAL_REPORT_LIMIT]:
-        lines.append("FAIL %s" % message)
-    if len(others) > GLOBAL_REPORT_LIMIT:
-        lines.append("FAIL ... %d more" % (len(others) - GLOBAL_REPORT_LIMIT))
-    failed += len(others)
-    lines.append("check: %d passed, %d failed" % (passed, failed))
-
-    text = "\n".join(lines) + "\n"
-    sys.stdout.write(text)
-    if args.report:
-        with open(args.report, "w") as handle:
-            handle.write(text)
-    return 0 if failed == 0 else 1
+    return check(args.log, args.report, parse_log, make_checker, closing_checks, GLOBAL_REPORT_LIMIT)
 
 
 if __name__ == "__main__":

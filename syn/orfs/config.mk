@@ -36,7 +36,7 @@ export VERILOG_FILES        = $(sort $(foreach file,$(FU_FILE_LIST),$(if $(filte
 export VERILOG_INCLUDE_DIRS = $(FU_ROOT)/rtl/include
 export VERILOG_DEFINES      = -D FU_ASAP7_MACROS
 export VERILOG_TOP_PARAMS   = $(FU_PNR_PARAMS)
-export SDC_FILE             = $(FU_ROOT)/syn/fu_top.sdc
+export SDC_FILE             = $(FU_ROOT)/syn/fu_constraints.sdc
 
 # -----------------------------------------------------------------------------
 # Synthesis

@@ -26,7 +26,7 @@ export VERILOG_FILES        = $(sort $(foreach file,$(FU_VTX_FILE_LIST),$(if $(f
 export VERILOG_INCLUDE_DIRS = $(FU_ROOT)/rtl/include
 export VERILOG_DEFINES      = -D FU_ASAP7_MACROS
 export VERILOG_TOP_PARAMS   = $(FU_VTX_PNR_PARAMS)
-export SDC_FILE             = $(FU_ROOT)/syn/fu_vtx_top.sdc
+export SDC_FILE             = $(FU_ROOT)/syn/fu_constraints.sdc
 
 # -----------------------------------------------------------------------------
 # Synthesis

@@ -6,18 +6,16 @@
 
 import argparse
 import os
-import re
 import sys
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+here = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, here)
+sys.path.insert(0, os.path.join(here, "..", "..", "model"))
 
+from fu_log_check import (BIT, HEX16, LogChecker, check, event_result, parse_apb, parse_bit,  # noqa: E402
+                          parse_common)
+from fu_log_check import parse_log as parse_any_log  # noqa: E402
 from fu_vtx_model import FLAG_NAMES, REGISTER_NAMES, Sizes, VtxModel  # noqa: E402
-
-HEX16 = re.compile(r"^[0-9a-fA-F]{16}$")
-HEX8  = re.compile(r"^[0-9a-fA-F]{8}$")
-HEX4  = re.compile(r"^[0-9a-fA-F]{4}$")
-HEX1  = re.compile(r"^[0-9a-fA-F]$")
-BIT   = ("0", "1")
 
 SIZE_KEYS = {"TRACK_LINKS": "track_links", "LINK_TRACKS": "link_tracks", "OUTPUT_LINKS": "output_links"}
 
@@ -39,80 +37,30 @@ class Cycle:
 
 def parse_fields(kind, fields):
     if kind in ("RESET", "IRQ"):
-        if len(fields) != 1 or fields[0] not in BIT:
-            return None
-        return int(fields[0])
+        return parse_bit(fields)
     if kind in ("IN", "OUT"):
         if len(fields) != 3 or not fields[0].isdigit() or not HEX16.match(fields[1]) or fields[2] not in BIT:
             return None
         return int(fields[0]), int(fields[1], 16), int(fields[2])
     if kind == "APB":
-        if (len(fields) != 6 or fields[0] not in ("W", "R") or not HEX4.match(fields[1])
-                or not HEX8.match(fields[2]) or not HEX1.match(fields[3]) or fields[4] not in BIT
-                or not fields[5].isdigit()):
-            return None
-        return (fields[0] == "W", int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4]),
-                int(fields[5]))
-    if kind == "END":
-        return True if not fields else None
-    if kind == "CONFIG":
-        settings = {}
-        for token in fields:
-            if "=" not in token:
-                return None
-            key, value = token.split("=", 1)
-            settings[key] = value
-        return settings
-    return None
+        return parse_apb(fields, setup=True)
+    return parse_common(kind, fields)
+
+
+def store_word(entry, kind, value, cycle):
+    link, tdata, tlast = value
+    table = entry.words if kind == "IN" else entry.outputs
+    problem = None
+    if link in table:
+        problem = "second %s word of link %d in cycle %d" % (kind, link, cycle)
+    table[link] = (tdata, tlast)
+    return problem
 
 
 def parse_log(path):
     """Per-cycle contents of a log, its CONFIG settings, END cycle and parse errors."""
-    cycles = {}
-    config = {}
-    errors = []
-    end = None
-    previous = -1
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            text = line.rstrip("\n")
-            tokens = text.split()
-            if end is not None:
-                errors.append("line %d: text after END: %r" % (number, text))
-                continue
-            if len(tokens) < 2 or not tokens[0].isdigit():
-                errors.append("line %d: unparsed: %r" % (number, text))
-                continue
-            cycle = int(tokens[0])
-            kind = tokens[1]
-            value = parse_fields(kind, tokens[2:])
-            if value is None:
-                errors.append("line %d: unparsed: %r" % (number, text))
-                continue
-            if cycle < previous:
-                errors.append("line %d: cycle %d out of order" % (number, cycle))
-                continue
-            previous = cycle
-            if kind == "CONFIG":
-                config.update(value)
-                continue
-            if kind == "END":
-                end = cycle
-                continue
-            entry = cycles.setdefault(cycle, Cycle())
-            if kind in ("IN", "OUT"):
-                link, tdata, tlast = value
-                table = entry.words if kind == "IN" else entry.outputs
-                if link in table:
-                    errors.append("line %d: second %s word of link %d in cycle %d" % (number, kind, link, cycle))
-                table[link] = (tdata, tlast)
-                continue
-            attribute = kind.lower()
-            if getattr(entry, attribute) is not None:
-                errors.append("line %d: second %s line in cycle %d" % (number, kind, cycle))
-            setattr(entry, attribute, value)
-    if end is None:
-        errors.append("no END line")
+    cycles, config, end, errors = parse_any_log(path, parse_fields, Cycle, ("IN", "OUT"), store_word,
+                                                reset_first=False)
     if 0 not in cycles or cycles[0].reset is None:
         errors.append("no RESET line at cycle 0")
     return cycles, config, end, errors
@@ -131,26 +79,14 @@ def register_name(address):
     return REGISTER_NAMES.get(address, "%04x" % address)
 
 
-class Checker:
+class Checker(LogChecker):
     def __init__(self, cycles, config, end):
-        sizes = Sizes()
-        for key, name in SIZE_KEYS.items():
-            if key in config:
-                setattr(sizes, name, int(config[key]))
-        self.sizes = sizes
-        self.model = VtxModel(sizes)
+        LogChecker.__init__(self, Sizes(), SIZE_KEYS, config)
+        self.model = VtxModel(self.sizes)
         self.cycles = cycles
         self.end = end
-        self.failures = {}
-        self.global_failures = []
         self.apb_checked = 0
         self.words_checked = 0
-
-    def fail(self, record, message):
-        if record is None:
-            self.global_failures.append(message)
-        else:
-            self.failures.setdefault(id(record), []).append(message)
 
     def compare_outputs(self, cycle, seen, expected):
         for link in range(self.sizes.output_links):
@@ -239,6 +175,31 @@ class Checker:
             if entry.apb is not None:
                 self.check_apb(cycle, entry.apb, expect, model.release)
 
+    def event_lines(self):
+        lines = []
+        passed = failed = emitted = 0
+        for record in self.model.events:
+            problems = list(self.failures.get(id(record), []))
+            if record.fate == "emitted":
+                emitted += 1
+                result = "emitted flags %s" % flag_text(record.flags)
+            elif record.fate == "discarded":
+                result = "discarded for spacing"
+            elif record.fate == "reset":
+                result = "lost in reset"
+            else:
+                result = "still in flight at END"
+                problems.append("event did not complete before END")
+            head = "event %04x C=%d" % (record.event_id, record.close)
+            if event_result(lines, head, result, problems):
+                passed += 1
+            else:
+                failed += 1
+        return lines, passed, failed, emitted
+
+    def summary_lines(self):
+        return ["check: %d output words, %d APB transfers compared" % (self.words_checked, self.apb_checked)]
+
 
 def signed10(value):
     value &= 0x3FF
@@ -248,34 +209,6 @@ def signed10(value):
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
-
-def event_lines(checker):
-    lines = []
-    passed = failed = emitted = 0
-    for record in checker.model.events:
-        problems = list(checker.failures.get(id(record), []))
-        if record.fate == "emitted":
-            emitted += 1
-            result = "emitted flags %s" % flag_text(record.flags)
-        elif record.fate == "discarded":
-            result = "discarded for spacing"
-        elif record.fate == "reset":
-            result = "lost in reset"
-        else:
-            result = "still in flight at END"
-            problems.append("event did not complete before END")
-        if problems:
-            failed += 1
-            lines.append("event %04x C=%d FAIL %s: %s" % (record.event_id, record.close, result, problems[0]))
-            for problem in problems[1:4]:
-                lines.append("    %s" % problem)
-            if len(problems) > 4:
-                lines.append("    ... %d more" % (len(problems) - 4))
-        else:
-            passed += 1
-            lines.append("event %04x C=%d pass %s" % (record.event_id, record.close, result))
-    return lines, passed, failed, emitted
-
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Check a vertex finder simulation log against the model")
@@ -287,48 +220,20 @@ def main(argv=None):
     parser.add_argument("--report", default=None)
     args = parser.parse_args(argv)
 
-    lines = []
-    try:
-        cycles, config, end, errors = parse_log(args.log)
-    except OSError as error:
-        print("check: cannot read %s: %s" % (args.log, error))
-        print("check: 0 passed, 1 failed")
-        return 1
+    def closing_checks(checker, emitted):
+        others = []
+        discarded = sum(1 for record in checker.model.events if record.fate == "discarded")
+        if args.expect_emitted is not None and emitted != args.expect_emitted:
+            others.append("scenario intends %d emitted events, the model emitted %d" % (args.expect_emitted,
+                                                                                       emitted))
+        if args.expect_discarded is not None and discarded != args.expect_discarded:
+            others.append("scenario intends %d discarded closes, the model discarded %d"
+                          % (args.expect_discarded, discarded))
+        if emitted == 0 and checker.apb_checked == 0:
+            others.append("nothing was compared")
+        return others
 
-    checker = Checker(cycles, config, end)
-    try:
-        checker.run()
-    except Exception as error:  # a model crash is a failure, never a pass
-        errors.append("model crashed: %r" % (error,))
-
-    if config:
-        lines.append("config %s" % " ".join("%s=%s" % item for item in sorted(config.items())))
-    event_report, passed, failed, emitted = event_lines(checker)
-    lines.extend(event_report)
-
-    others = errors + checker.global_failures
-    discarded = sum(1 for record in checker.model.events if record.fate == "discarded")
-    if args.expect_emitted is not None and emitted != args.expect_emitted:
-        others.append("scenario intends %d emitted events, the model emitted %d" % (args.expect_emitted, emitted))
-    if args.expect_discarded is not None and discarded != args.expect_discarded:
-        others.append("scenario intends %d discarded closes, the model discarded %d"
-                      % (args.expect_discarded, discarded))
-    if emitted == 0 and checker.apb_checked == 0:
-        others.append("nothing was compared")
-    for message in others[:GLOBAL_REPORT_LIMIT]:
-        lines.append("FAIL %s" % message)
-    if len(others) > GLOBAL_REPORT_LIMIT:
-        lines.append("FAIL ... %d more" % (len(others) - GLOBAL_REPORT_LIMIT))
-    failed += len(others)
-    lines.append("check: %d output words, %d APB transfers compared" % (checker.words_checked, checker.apb_checked))
-    lines.append("check: %d passed, %d failed" % (passed, failed))
-
-    text = "\n".join(lines) + "\n"
-    sys.stdout.write(text)
-    if args.report:
-        with open(args.report, "w") as handle:
-            handle.write(text)
-    return 0 if failed == 0 else 1
+    return check(args.log, args.report, parse_log, Checker, closing_checks, GLOBAL_REPORT_LIMIT)
 
 
 if __name__ == "__main__":

@@ -1,6 +1,6 @@
 # =============================================================================
-# fu_top.sdc
-# Clock and port constraints of Fusilier-PF
+# fu_constraints.sdc
+# Clock and port constraints of every block top
 # =============================================================================
 # Times are in picoseconds, the unit of the ASAP7 libraries.
 
@@ -27,9 +27,9 @@ set_output_delay -min $output_delay_minimum -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
 
-# rst_n of fu_top enters only the reset synchronizer, whose first flop may go
-# metastable on release by design. In a unit laid out alone, rst_n is the
-# synchronized reset and is timed like any other input.
-if {[current_design] == "fu_top"} {
+# rst_n of fu_top and fu_vtx_top enters only the reset synchronizer, whose
+# first flop may go metastable on release by design. In a unit laid out alone,
+# rst_n is the synchronized reset and is timed like any other input.
+if {[current_design] in {fu_top fu_vtx_top}} {
   set_false_path -from [get_ports rst_n]
 }
