@@ -239,7 +239,9 @@ Code coverage
 
 The run fails below 90 % of lines or of branch arms, when a cover point is never hit, when a test fails that is not listed in ``dv/vtx/known_issues.list``, and when a report section cannot be made (a missing tool, file or annotation, an unparsed line of the coverage data, or an exclusion that no longer matches its RTL line).
 
-``dv/vtx/coverage/exclusions.txt`` removes code that no test can reach, each entry with its reason. The entries are of the two kinds below.
+The constant function of ``rtl/include/fu_vtx_phase.vh``, which fu_vtx_merge, fu_vtx_peak, fu_vtx_centroid and fu_vtx_out call only in localparams, runs at elaboration and never in simulation. It needs no exclusion, because include files are not counted.
+
+``dv/vtx/coverage/exclusions.txt`` removes code that no test can reach, each entry with its reason. The excluded code is given in the table below.
 
 .. list-table:: Coverage exclusions
    :header-rows: 1
@@ -247,12 +249,10 @@ The run fails below 90 % of lines or of branch arms, when a cover point is never
 
    * - Code
      - Reason
-   * - ``phase_count`` of fu_vtx_merge and ``phase_value`` of fu_vtx_peak, fu_vtx_centroid and fu_vtx_out
-     - Constant functions called only in localparams, so they run at elaboration and never in simulation
    * - The nine ``default`` arms of ``fu_vtx_reciprocal.v``
      - The eight inner cases list all 32 values of their 5-bit selector and the outer case all 8 values of its 3-bit selector, so no default is reachable
 
-The figures below were measured by ``make vtx-coverage`` (``dv/vtx/coverage/run_coverage.sh 4``) over the 44 tests of ``dv/vtx/tests.list``, all passing. Without any exclusion the same run covers 811 of 832 lines (97.48 %) and 446 of 455 branch arms (98.02 %), and the uncovered lines and arms are exactly the excluded ones.
+The figures below were measured by ``make vtx-coverage JOBS=2`` (``dv/vtx/coverage/run_coverage.sh 2``) over the 49 tests of ``dv/vtx/tests.list``, all passing. Without any exclusion the same run covers 811 of 820 lines (98.90 %) and 446 of 455 branch arms (98.02 %), and the uncovered lines and arms are exactly the excluded ones.
 
 .. list-table:: Code coverage of rtl/fu_vtx_*.v
    :header-rows: 1

@@ -63,14 +63,7 @@ module fu_vtx_centroid #(
   localparam ORIGIN_UNITS = (VTX_CENTROID_ORIGIN - ROUNDING) >> VTX_CENTROID_FRACTION;
   localparam [VTX_Z0_WIDTH-1:0] UNITS_ORIGIN = ORIGIN_UNITS[VTX_Z0_WIDTH-1:0];
 
-  function [PHASE_WIDTH-1:0] phase_value;
-    /* verilator lint_off UNUSEDSIGNAL */
-    input integer value;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      phase_value = value[PHASE_WIDTH-1:0];
-    end
-  endfunction
+  `include "fu_vtx_phase.vh"
 
   // Vertex 1 runs one cycle behind vertex 0 and leaves the last of the five
   // stages in LOAD_PHASE, when every result is loaded at once. Vertex 0

@@ -47,22 +47,14 @@ module fu_vtx_merge #(
   localparam PHASE_WIDTH = $clog2(VTX_MERGE_GROUP_OFFSET - VTX_CLOSE_OFFSET + VTX_HIST_WORDS);
   localparam TREE_LATENCY = VTX_MERGE_GROUP_OFFSET - VTX_MERGE_READ_OFFSET - 1;
 
-  // Sizes a schedule count, which always fits the phase range
-  function [PHASE_WIDTH-1:0] phase_count;
-    /* verilator lint_off UNUSEDSIGNAL */
-    input integer value;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      phase_count = value[PHASE_WIDTH-1:0];
-    end
-  endfunction
+  `include "fu_vtx_phase.vh"
 
-  localparam [PHASE_WIDTH-1:0] READ_FIRST = phase_count(VTX_MERGE_READ_OFFSET - VTX_CLOSE_OFFSET);
-  localparam [PHASE_WIDTH-1:0] READ_LAST = phase_count(
+  localparam [PHASE_WIDTH-1:0] READ_FIRST = phase_value(VTX_MERGE_READ_OFFSET - VTX_CLOSE_OFFSET);
+  localparam [PHASE_WIDTH-1:0] READ_LAST = phase_value(
       VTX_MERGE_READ_OFFSET - VTX_CLOSE_OFFSET + VTX_HIST_WORDS - 1
   );
-  localparam [PHASE_WIDTH-1:0] GROUP_FIRST = phase_count(VTX_MERGE_GROUP_OFFSET - VTX_CLOSE_OFFSET);
-  localparam [PHASE_WIDTH-1:0] GROUP_LAST = phase_count(
+  localparam [PHASE_WIDTH-1:0] GROUP_FIRST = phase_value(VTX_MERGE_GROUP_OFFSET - VTX_CLOSE_OFFSET);
+  localparam [PHASE_WIDTH-1:0] GROUP_LAST = phase_value(
       VTX_MERGE_GROUP_OFFSET - VTX_CLOSE_OFFSET + VTX_HIST_WORDS - 1
   );
 

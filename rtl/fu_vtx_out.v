@@ -40,14 +40,7 @@ module fu_vtx_out #(
   localparam PHASE_WIDTH = 3;
   localparam HEADER_RESERVED_BIT = VTX_HEADER_BIT - 1;
 
-  function [PHASE_WIDTH-1:0] phase_value;
-    /* verilator lint_off UNUSEDSIGNAL */
-    input integer value;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      phase_value = value[PHASE_WIDTH-1:0];
-    end
-  endfunction
+  `include "fu_vtx_phase.vh"
 
   localparam HEADER_DELAY = VTX_OUT_HEADER_OFFSET - VTX_CENTROID_DONE_OFFSET - 1;
   localparam [PHASE_WIDTH-1:0] HEADER_PHASE = phase_value(HEADER_DELAY);

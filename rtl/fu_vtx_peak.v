@@ -57,14 +57,7 @@ module fu_vtx_peak #(
   localparam TOP1 = VTX_LANES + 1;
   localparam PHASE_WIDTH = 6;
 
-  function [PHASE_WIDTH-1:0] phase_value;
-    /* verilator lint_off UNUSEDSIGNAL */
-    input integer value;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      phase_value = value[PHASE_WIDTH-1:0];
-    end
-  endfunction
+  `include "fu_vtx_phase.vh"
 
   localparam [ENTRIES-1:0] ONE_ENTRY = 1;
 

@@ -11,22 +11,19 @@ module fu_formal_vtx_bank #(
     input wire                      rst_n,
     input wire [TRACK_LINKS*64-1:0] track_tdata,
     input wire [   TRACK_LINKS-1:0] track_tvalid,
-    input wire [   TRACK_LINKS-1:0] track_tlast,
-    input wire                      csr_enable,
-    input wire [               3:0] csr_quality_min,
-    input wire [              15:0] csr_pt_min,
-    input wire [              15:0] csr_pt_cap,
-    input wire [               2:0] csr_window,
-    input wire [              18:0] csr_vertex_min_sum,
-    input wire [               1:0] csr_output_mode
+    input wire [   TRACK_LINKS-1:0] track_tlast
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "fu_vtx_fields.vh"
   `include "fu_vtx_schedule.vh"
+  `include "fu_vtx_csr_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam OUTPUT_LINKS = 1;
+  localparam APB_DATA_WIDTH = 32;
+  localparam APB_STROBE_WIDTH = 4;
+  localparam APB_PROT_WIDTH = 3;
   localparam AGE_WIDTH = 7;
   localparam [AGE_WIDTH-1:0] AGE_LIMIT = {AGE_WIDTH{1'b1}};
   localparam [AGE_WIDTH-1:0] READ_FIRST_AGE = VTX_MERGE_READ_OFFSET - VTX_ACCEPT_OFFSET;
@@ -34,163 +31,99 @@ module fu_formal_vtx_bank #(
   localparam [VTX_HIST_ADDRESS_WIDTH-1:0] LAST_WORD = VTX_HIST_WORDS - 1;
 
   // ---------------------------------------------------------------------------
+  // Design under proof
+  // ---------------------------------------------------------------------------
+  // The proof scripts cut the register file outputs (u_top.csr_*) to free
+  // values, so ENABLE and every configuration field may change in any cycle.
+  // The APB port is tied off and the datapath after the merge has no load.
+  wire [OUTPUT_LINKS*VTX_WORD_WIDTH-1:0] vertex_tdata;
+  wire [OUTPUT_LINKS-1:0] vertex_tvalid;
+  wire [OUTPUT_LINKS-1:0] vertex_tlast;
+  wire [APB_DATA_WIDTH-1:0] apb_prdata;
+  wire apb_pready;
+  wire apb_pslverr;
+  wire irq;
+
+  fu_vtx_top #(
+      .TRACK_LINKS (TRACK_LINKS),
+      .LINK_TRACKS (LINK_TRACKS),
+      .OUTPUT_LINKS(OUTPUT_LINKS)
+  ) u_top (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .track_tdata  (track_tdata),
+      .track_tvalid (track_tvalid),
+      .track_tlast  (track_tlast),
+      .vertex_tdata (vertex_tdata),
+      .vertex_tvalid(vertex_tvalid),
+      .vertex_tlast (vertex_tlast),
+      .apb_paddr    ({VTX_APB_ADDRESS_WIDTH{1'b0}}),
+      .apb_psel     (1'b0),
+      .apb_penable  (1'b0),
+      .apb_pwrite   (1'b0),
+      .apb_pwdata   ({APB_DATA_WIDTH{1'b0}}),
+      .apb_pstrb    ({APB_STROBE_WIDTH{1'b0}}),
+      .apb_pprot    ({APB_PROT_WIDTH{1'b0}}),
+      .apb_prdata   (apb_prdata),
+      .apb_pready   (apb_pready),
+      .apb_pslverr  (apb_pslverr),
+      .irq          (irq)
+  );
+
+  wire unit_rst_n = u_top.rst_n_sync;
+  wire csr_enable = u_top.csr_enable;
+  wire csr_enable_set = u_top.csr_enable_set;
+  wire [VTX_QUALITY_WIDTH-1:0] csr_quality_min = u_top.csr_quality_min;
+  wire [VTX_PT_WIDTH-1:0] csr_pt_min = u_top.csr_pt_min;
+  wire [TRACK_LINKS-1:0] in_hist_object = u_top.in_hist_object;
+  wire [TRACK_LINKS-1:0] in_hist_header = u_top.in_hist_header;
+  wire [TRACK_LINKS*VTX_PT_WIDTH-1:0] in_hist_pt = u_top.in_hist_pt;
+  wire [TRACK_LINKS*VTX_QUALITY_WIDTH-1:0] in_hist_quality = u_top.in_hist_quality;
+  wire [TRACK_LINKS*VTX_HIST_ADDRESS_WIDTH-1:0] in_hist_word = u_top.in_hist_word;
+  wire [TRACK_LINKS*VTX_LANE_WIDTH-1:0] in_hist_lane = u_top.in_hist_lane;
+  wire in_fill_bank = u_top.in_fill_bank;
+  wire in_accept = u_top.in_accept;
+  wire in_close = u_top.in_close;
+  wire in_close_bank = u_top.in_close_bank;
+  wire in_discard = u_top.in_discard;
+  wire merge_read_enable = u_top.merge_read_enable;
+  wire [VTX_HIST_ADDRESS_WIDTH-1:0] merge_read_word = u_top.merge_read_word;
+  wire merge_read_bank = u_top.merge_read_bank;
+
+  // ---------------------------------------------------------------------------
   // Reset at the start
   // ---------------------------------------------------------------------------
+  // The units see the synchronized reset of fu_vtx_top, which falls with
+  // rst_n and rises two edges after it.
   reg first_cycle = 1'b1;
 
   always @(posedge clk) begin
     first_cycle <= 1'b0;
   end
 
-  always @(*) begin
-    if (first_cycle) begin
-      assume (!rst_n);
-    end
-    if (!rst_n) begin
-      assume (!csr_enable);
-    end
-  end
-
-  // ENABLE as the register file drives it: the set strobe marks the first
-  // cycle with ENABLE high.
+  // ENABLE as the register file drives it: clear in reset, and the set
+  // strobe marks the first cycle with ENABLE high.
   reg enable_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       enable_q <= 1'b0;
     end else begin
       enable_q <= csr_enable;
     end
   end
 
-  wire csr_enable_set = csr_enable & ~enable_q;
-
-  // ---------------------------------------------------------------------------
-  // Units under proof
-  // ---------------------------------------------------------------------------
-  wire [TRACK_LINKS-1:0] in_hist_object;
-  wire [TRACK_LINKS-1:0] in_hist_header;
-  wire [TRACK_LINKS*VTX_PT_WIDTH-1:0] in_hist_pt;
-  wire [TRACK_LINKS*VTX_QUALITY_WIDTH-1:0] in_hist_quality;
-  wire [TRACK_LINKS*VTX_HIST_ADDRESS_WIDTH-1:0] in_hist_word;
-  wire [TRACK_LINKS*VTX_LANE_WIDTH-1:0] in_hist_lane;
-  wire in_fill_bank;
-  wire in_accept;
-  wire in_close;
-  wire in_close_bank;
-  wire [VTX_EVENT_ID_WIDTH-1:0] in_close_event_id;
-  wire [VTX_FRONT_FLAG_WIDTH-1:0] in_close_flags;
-  wire [VTX_WINDOW_WIDTH-1:0] in_close_window;
-  wire [VTX_SUM_WIDTH-1:0] in_close_vertex_min_sum;
-  wire [VTX_MODE_WIDTH-1:0] in_close_output_mode;
-  wire in_error_capacity;
-  wire in_error_range;
-  wire in_error_framing;
-  wire in_discard;
-  wire [TRACK_LINKS*VTX_HIST_WORD_WIDTH-1:0] hist_read_data;
-  wire [TRACK_LINKS*VTX_BANKS-1:0] hist_saturate;
-  wire merge_read_enable;
-  wire [VTX_HIST_ADDRESS_WIDTH-1:0] merge_read_word;
-  wire merge_read_bank;
-  wire merge_group_valid;
-  wire merge_group_first;
-  wire merge_group_last;
-  wire [VTX_LANES*VTX_GLOBAL_WIDTH-1:0] merge_group_bins;
-  wire [VTX_EVENT_ID_WIDTH-1:0] merge_event_id;
-  wire [VTX_FLAG_WIDTH-1:0] merge_flags;
-  wire [VTX_WINDOW_WIDTH-1:0] merge_window;
-  wire [VTX_SUM_WIDTH-1:0] merge_vertex_min_sum;
-  wire [VTX_MODE_WIDTH-1:0] merge_output_mode;
-
-  fu_vtx_in #(
-      .TRACK_LINKS (TRACK_LINKS),
-      .LINK_TRACKS (LINK_TRACKS),
-      .OUTPUT_LINKS(OUTPUT_LINKS)
-  ) u_in (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .track_tdata            (track_tdata),
-      .track_tvalid           (track_tvalid),
-      .track_tlast            (track_tlast),
-      .csr_enable             (csr_enable),
-      .csr_enable_set         (csr_enable_set),
-      .csr_window             (csr_window),
-      .csr_vertex_min_sum     (csr_vertex_min_sum),
-      .csr_output_mode        (csr_output_mode),
-      .in_hist_object         (in_hist_object),
-      .in_hist_header         (in_hist_header),
-      .in_hist_pt             (in_hist_pt),
-      .in_hist_quality        (in_hist_quality),
-      .in_hist_word           (in_hist_word),
-      .in_hist_lane           (in_hist_lane),
-      .in_fill_bank           (in_fill_bank),
-      .in_accept              (in_accept),
-      .in_close               (in_close),
-      .in_close_bank          (in_close_bank),
-      .in_close_event_id      (in_close_event_id),
-      .in_close_flags         (in_close_flags),
-      .in_close_window        (in_close_window),
-      .in_close_vertex_min_sum(in_close_vertex_min_sum),
-      .in_close_output_mode   (in_close_output_mode),
-      .in_error_capacity      (in_error_capacity),
-      .in_error_range         (in_error_range),
-      .in_error_framing       (in_error_framing),
-      .in_discard             (in_discard)
-  );
+  always @(*) begin
+    if (first_cycle) begin
+      assume (!rst_n);
+    end
+    if (!unit_rst_n) begin
+      assume (!csr_enable);
+    end
+    assume (csr_enable_set == (csr_enable & ~enable_q));
+  end
 
   genvar link;
-  generate
-    for (link = 0; link < TRACK_LINKS; link = link + 1) begin : g_hist
-      fu_vtx_hist u_hist (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .in_hist_object   (in_hist_object[link]),
-          .in_hist_header   (in_hist_header[link]),
-          .in_hist_pt       (in_hist_pt[link*VTX_PT_WIDTH+:VTX_PT_WIDTH]),
-          .in_hist_quality  (in_hist_quality[link*VTX_QUALITY_WIDTH+:VTX_QUALITY_WIDTH]),
-          .in_hist_word     (in_hist_word[link*VTX_HIST_ADDRESS_WIDTH+:VTX_HIST_ADDRESS_WIDTH]),
-          .in_hist_lane     (in_hist_lane[link*VTX_LANE_WIDTH+:VTX_LANE_WIDTH]),
-          .in_fill_bank     (in_fill_bank),
-          .csr_quality_min  (csr_quality_min),
-          .csr_pt_min       (csr_pt_min),
-          .csr_pt_cap       (csr_pt_cap),
-          .merge_read_enable(merge_read_enable),
-          .merge_read_word  (merge_read_word),
-          .merge_read_bank  (merge_read_bank),
-          .hist_read_data   (hist_read_data[link*VTX_HIST_WORD_WIDTH+:VTX_HIST_WORD_WIDTH]),
-          .hist_saturate    (hist_saturate[link*VTX_BANKS+:VTX_BANKS])
-      );
-    end
-  endgenerate
-
-  fu_vtx_merge #(
-      .TRACK_LINKS (TRACK_LINKS),
-      .OUTPUT_LINKS(OUTPUT_LINKS)
-  ) u_merge (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .in_close               (in_close),
-      .in_close_bank          (in_close_bank),
-      .in_close_event_id      (in_close_event_id),
-      .in_close_flags         (in_close_flags),
-      .in_close_window        (in_close_window),
-      .in_close_vertex_min_sum(in_close_vertex_min_sum),
-      .in_close_output_mode   (in_close_output_mode),
-      .hist_read_data         (hist_read_data),
-      .hist_saturate          (hist_saturate),
-      .merge_read_enable      (merge_read_enable),
-      .merge_read_word        (merge_read_word),
-      .merge_read_bank        (merge_read_bank),
-      .merge_group_valid      (merge_group_valid),
-      .merge_group_first      (merge_group_first),
-      .merge_group_last       (merge_group_last),
-      .merge_group_bins       (merge_group_bins),
-      .merge_event_id         (merge_event_id),
-      .merge_flags            (merge_flags),
-      .merge_window           (merge_window),
-      .merge_vertex_min_sum   (merge_vertex_min_sum),
-      .merge_output_mode      (merge_output_mode)
-  );
 
   // ---------------------------------------------------------------------------
   // Accepted event and its bank
@@ -205,8 +138,8 @@ module fu_formal_vtx_bank #(
 
   wire merge_last_read = merge_read_enable & (merge_read_word == LAST_WORD);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       accept_q     <= 1'b0;
       accept_age   <= AGE_LIMIT;
       owned        <= {VTX_BANKS{1'b0}};
@@ -246,10 +179,10 @@ module fu_formal_vtx_bank #(
   // The epoch counts accepted closes, taken one edge before the bank flips.
   // Each frame carries the epoch of its header, and each word at the
   // histogram stage the epoch of the frame that kept it.
-  wire close_accept_p1 = u_in.close_accept_p1;
-  wire close_take_p1 = u_in.close_take_p1;
-  wire [TRACK_LINKS-1:0] frame_start_p1 = u_in.frame_start_p1;
-  wire [TRACK_LINKS-1:0] frame_keep_p1 = u_in.frame_keep_p1;
+  wire close_accept_p1 = u_top.u_in.close_accept_p1;
+  wire close_take_p1 = u_top.u_in.close_take_p1;
+  wire [TRACK_LINKS-1:0] frame_start_p1 = u_top.u_in.frame_start_p1;
+  wire [TRACK_LINKS-1:0] frame_keep_p1 = u_top.u_in.frame_keep_p1;
 
   reg epoch;
   reg taken_epoch;
@@ -259,8 +192,8 @@ module fu_formal_vtx_bank #(
 
   wire epoch_next = epoch ^ close_accept_p1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       epoch <= 1'b0;
     end else begin
       epoch <= epoch_next;
@@ -282,8 +215,8 @@ module fu_formal_vtx_bank #(
 
   generate
     for (link = 0; link < TRACK_LINKS; link = link + 1) begin : g_link
-      wire frame_open = u_in.g_frame[link].u_frame.frame_open;
-      wire frame_pending = u_in.frame_pending[link];
+      wire frame_open = u_top.u_in.g_frame[link].u_frame.frame_open;
+      wire frame_pending = u_top.u_in.frame_pending[link];
       wire object_h0 = in_hist_object[link];
       wire header_h0 = in_hist_header[link];
       wire [VTX_PT_WIDTH-1:0] pt_h0 = in_hist_pt[link*VTX_PT_WIDTH+:VTX_PT_WIDTH];
@@ -300,15 +233,15 @@ module fu_formal_vtx_bank #(
           issued_word_h1[link*VTX_HIST_ADDRESS_WIDTH+:VTX_HIST_ADDRESS_WIDTH];
       wire issued_cancel = issued_valid_h1[link] & header_h0 & (in_fill_bank == issued_bank);
       wire [1:0] bank_write;
-      wire [VTX_HIST_ADDRESS_WIDTH-1:0] write_address = g_hist[link].u_hist.op_word_h1;
-      wire op_valid = g_hist[link].u_hist.op_valid_h1;
-      wire op_bank = g_hist[link].u_hist.op_bank_h1;
+      wire [VTX_HIST_ADDRESS_WIDTH-1:0] write_address = u_top.g_hist[link].u_hist.op_word_h1;
+      wire op_valid = u_top.g_hist[link].u_hist.op_valid_h1;
+      wire op_bank = u_top.g_hist[link].u_hist.op_bank_h1;
 
-      assign bank_write[0] = g_hist[link].u_hist.g_bank[0].bank_write;
-      assign bank_write[1] = g_hist[link].u_hist.g_bank[1].bank_write;
+      assign bank_write[0] = u_top.g_hist[link].u_hist.g_bank[0].bank_write;
+      assign bank_write[1] = u_top.g_hist[link].u_hist.g_bank[1].bank_write;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always @(posedge clk or negedge unit_rst_n) begin
+        if (!unit_rst_n) begin
           issued_valid_h1[link] <= 1'b0;
         end else begin
           issued_valid_h1[link] <= select_h0;
@@ -320,8 +253,8 @@ module fu_formal_vtx_bank #(
         issued_word_h1[link*VTX_HIST_ADDRESS_WIDTH+:VTX_HIST_ADDRESS_WIDTH] <= word_h0;
       end
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always @(posedge clk or negedge unit_rst_n) begin
+        if (!unit_rst_n) begin
           frame_epoch[link] <= 1'b0;
           mark_p2[link]     <= 1'b0;
           mark_h0[link]     <= 1'b0;
@@ -335,7 +268,7 @@ module fu_formal_vtx_bank #(
       end
 
       always @(*) begin
-        if (!first_cycle && rst_n) begin
+        if (!first_cycle && unit_rst_n) begin
           // Inputs that the histogram proof assumes
           a_header_object_exclusive : assert (!(object_h0 && header_h0));
           a_object_bin : assert (!object_h0 || (lane_h0 < VTX_LANES && bin_h0 < VTX_BINS));
@@ -366,7 +299,7 @@ module fu_formal_vtx_bank #(
   // Properties of the event
   // ---------------------------------------------------------------------------
   always @(*) begin
-    if (!first_cycle && rst_n) begin
+    if (!first_cycle && unit_rst_n) begin
       a_merge_not_fill : assert (!merge_read_enable || merge_read_bank != in_fill_bank);
       a_merge_owned : assert (!merge_read_enable || (owned[merge_read_bank] && !accept_q));
       a_merge_schedule : assert (merge_read_enable == reading_due);
@@ -387,14 +320,14 @@ module fu_formal_vtx_bank #(
 
   generate
     for (link = 0; link < TRACK_LINKS; link = link + 1) begin : g_cover
-      assign object_in_flight[link] = g_hist[link].u_hist.op_valid_h1
-                                    & (g_hist[link].u_hist.op_bank_h1 != in_fill_bank);
+      assign object_in_flight[link] = u_top.g_hist[link].u_hist.op_valid_h1
+                                    & (u_top.g_hist[link].u_hist.op_bank_h1 != in_fill_bank);
       assign write_other_bank[link] = g_link[link].bank_write[~merge_read_bank];
     end
   endgenerate
 
   always @(*) begin
-    if (!first_cycle && rst_n) begin
+    if (!first_cycle && unit_rst_n) begin
       c_flip_in_flight : cover (accept_q && object_in_flight != 0);
       c_merge_with_writes : cover (merge_read_enable && write_other_bank != 0);
       c_second_flip : cover (in_accept && accept_count == 2'd1);

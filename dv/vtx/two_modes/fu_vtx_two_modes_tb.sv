@@ -8,113 +8,33 @@
 module fu_vtx_two_modes_tb;
 
   localparam int TRACK_LINKS = fu_vtx_tb_pkg::TRACK_LINKS;
+  localparam int LINK_TRACKS = fu_vtx_tb_pkg::LINK_TRACKS;
   localparam int OUTPUT_LINKS = fu_vtx_tb_pkg::OUTPUT_LINKS;
   localparam int CORRELATORS = 2;
   localparam int OBJECT_LINKS = 4;
   localparam int VERTEX_LINK = fu_tb_pkg::LINK_VERTEX;
   localparam int WATCHDOG_MARGIN = 2000;
 
-  logic clk = 1'b0;
-  logic rst_n;
+  // Every bus counts cycles as in the testbench whose logger reads it
+  function automatic void count_cycle(int unsigned cycle);
+    vertex_bus.cycle        = cycle;
+    correlator_bus[0].cycle = cycle;
+    correlator_bus[1].cycle = cycle;
+  endfunction
 
-  fu_vtx_tb_if #(
-      .TRACK_LINKS (TRACK_LINKS),
-      .OUTPUT_LINKS(OUTPUT_LINKS)
-  ) vertex_bus (
-      .clk(clk)
-  );
-  fu_tb_if correlator_bus[CORRELATORS] (.clk(clk));
-  virtual fu_tb_if correlator_vif[CORRELATORS];
-
-  // ---------------------------------------------------------------------------
-  // Clock and cycle count
-  // ---------------------------------------------------------------------------
-  // The first rising edge ends cycle 0, at time 2, as in both testbenches
-  // whose loggers and checkers are used here.
-  initial begin
-    vertex_bus.cycle        = 0;
-    correlator_bus[0].cycle = 0;
-    correlator_bus[1].cycle = 0;
-    #2;
-    clk = 1'b1;
-    #1;
-    clk = 1'b0;
-    forever begin
-      #1;
-      vertex_bus.cycle        = vertex_bus.cycle + 1;
-      correlator_bus[0].cycle = correlator_bus[0].cycle + 1;
-      correlator_bus[1].cycle = correlator_bus[1].cycle + 1;
-      clk                     = 1'b1;
-      #1;
-      clk = 1'b0;
-    end
-  end
-
-  assign vertex_bus.rst_n        = rst_n;
-  assign correlator_bus[0].rst_n = rst_n;
-  assign correlator_bus[1].rst_n = rst_n;
-
-  // ---------------------------------------------------------------------------
-  // Vertex finder
-  // ---------------------------------------------------------------------------
-  logic [TRACK_LINKS*64-1:0]  track_tdata;
-  logic [ TRACK_LINKS-1:0]    track_tvalid;
-  logic [ TRACK_LINKS-1:0]    track_tlast;
-  logic [OUTPUT_LINKS*64-1:0] vertex_tdata;
-  logic [OUTPUT_LINKS-1:0]    vertex_tvalid;
-  logic [OUTPUT_LINKS-1:0]    vertex_tlast;
-
-  always_comb begin
-    for (int link = 0; link < TRACK_LINKS; link++) begin
-      track_tdata[64*link+:64] = vertex_bus.track_tdata[link];
-      track_tvalid[link]       = vertex_bus.track_tvalid[link];
-      track_tlast[link]        = vertex_bus.track_tlast[link];
-    end
-    for (int link = 0; link < OUTPUT_LINKS; link++) begin
-      vertex_bus.vertex_tdata[link]  = vertex_tdata[64*link+:64];
-      vertex_bus.vertex_tvalid[link] = vertex_tvalid[link];
-      vertex_bus.vertex_tlast[link]  = vertex_tlast[link];
-    end
-  end
-
-  fu_vtx_top #(
-      .TRACK_LINKS (TRACK_LINKS),
-      .LINK_TRACKS (fu_vtx_tb_pkg::LINK_TRACKS),
-      .OUTPUT_LINKS(OUTPUT_LINKS)
-  ) u_vertex_finder (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .track_tdata  (track_tdata),
-      .track_tvalid (track_tvalid),
-      .track_tlast  (track_tlast),
-      .vertex_tdata (vertex_tdata),
-      .vertex_tvalid(vertex_tvalid),
-      .vertex_tlast (vertex_tlast),
-      .apb_paddr    (vertex_bus.apb_paddr),
-      .apb_psel     (vertex_bus.apb_psel),
-      .apb_penable  (vertex_bus.apb_penable),
-      .apb_pwrite   (vertex_bus.apb_pwrite),
-      .apb_pwdata   (vertex_bus.apb_pwdata),
-      .apb_pstrb    (vertex_bus.apb_pstrb),
-      .apb_pprot    (vertex_bus.apb_pprot),
-      .apb_prdata   (vertex_bus.apb_prdata),
-      .apb_pready   (vertex_bus.apb_pready),
-      .apb_pslverr  (vertex_bus.apb_pslverr),
-      .irq          (vertex_bus.irq)
-  );
-
-  fu_vtx_tb_logger #(
-      .TRACK_LINKS (TRACK_LINKS),
-      .OUTPUT_LINKS(OUTPUT_LINKS)
-  ) vertex_logger (
-      .bus(vertex_bus)
-  );
+  `include "fu_vtx_tb_harness.svh"
 
   // ---------------------------------------------------------------------------
   // Correlators
   // ---------------------------------------------------------------------------
   // The vertex link of correlator c is output link c of the vertex finder.
   // The bus copy only feeds the correlator's logger.
+  fu_tb_if correlator_bus[CORRELATORS] (.clk(clk));
+  virtual fu_tb_if correlator_vif[CORRELATORS];
+
+  assign correlator_bus[0].rst_n = vertex_bus.rst_n;
+  assign correlator_bus[1].rst_n = vertex_bus.rst_n;
+
   for (genvar index = 0; index < CORRELATORS; index++) begin : g_correlator
     always_comb begin
       correlator_bus[index].link_tdata[VERTEX_LINK]  = vertex_tdata[64*index+:64];
@@ -126,7 +46,7 @@ module fu_vtx_two_modes_tb;
 
     fu_top u_correlator (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_n          (vertex_bus.rst_n),
         .track_tdata    (correlator_bus[index].link_tdata[fu_tb_pkg::LINK_TRACK]),
         .track_tvalid   (correlator_bus[index].link_tvalid[fu_tb_pkg::LINK_TRACK]),
         .track_tlast    (correlator_bus[index].link_tlast[fu_tb_pkg::LINK_TRACK]),
@@ -255,20 +175,15 @@ module fu_vtx_two_modes_tb;
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin : sequence_run
-    fu_vtx_tb_pkg::fu_vtx_tb_link_driver vertex_drivers     [TRACK_LINKS];
-    fu_vtx_tb_pkg::fu_vtx_tb_apb_host    vertex_host;
-    fu_tb_pkg::fu_tb_link_driver         object_drivers     [CORRELATORS][OBJECT_LINKS];
-    fu_tb_pkg::fu_tb_apb_host            correlator_hosts   [CORRELATORS];
-    string                               scenario_path;
-    string                               log_prefix;
-    int unsigned                         sent;
+    fu_tb_pkg::fu_tb_link_driver object_drivers  [CORRELATORS] [OBJECT_LINKS];
+    fu_tb_pkg::fu_tb_apb_host    correlator_hosts[CORRELATORS];
+    string                       scenario_path;
+    string                       log_prefix;
+    int unsigned                 sent;
 
-    rst_n = 1'b1;
+    vertex_idle();
     for (int link = 0; link < TRACK_LINKS; link++) begin
-      vertex_bus.track_tvalid[link] = 1'b0;
-      vertex_bus.track_tlast[link]  = 1'b0;
-      vertex_bus.track_tdata[link]  = 64'h0;
-      vertex_beats[link]            = new();
+      vertex_beats[link] = new();
     end
     vertex_apb = new();
     correlator_vif[0] = correlator_bus[0];
@@ -284,12 +199,10 @@ module fu_vtx_two_modes_tb;
     if (!$value$plusargs("scenario=%s", scenario_path)) $fatal(1, "no +scenario=<file> given");
     if (!$value$plusargs("logs=%s", log_prefix)) log_prefix = "two_modes";
     load(scenario_path);
+    watchdog_limit = end_cycle + WATCHDOG_MARGIN;
 
     // Drivers and hosts
-    for (int link = 0; link < TRACK_LINKS; link++) begin
-      vertex_drivers[link] = new(link, seed * 7 + 101 + 13 * link, vertex_bus, vertex_beats[link]);
-    end
-    vertex_host = new(seed * 7 + 307, vertex_bus, vertex_apb);
+    vertex_start(seed, vertex_beats, vertex_apb);
     for (int index = 0; index < CORRELATORS; index++) begin
       correlator_hosts[index] = new(seed * 11 + 17 * index + 5, correlator_vif[index]);
       foreach (correlator_apb[index][action]) correlator_hosts[index].push(correlator_apb[index][action]);
@@ -310,9 +223,7 @@ module fu_vtx_two_modes_tb;
       end
     end
 
-    vertex_logger.open({log_prefix, "_vertex.log"}, $sformatf(
-                       "TRACK_LINKS=%0d LINK_TRACKS=%0d OUTPUT_LINKS=%0d test=%s seed=%0d", TRACK_LINKS,
-                       fu_vtx_tb_pkg::LINK_TRACKS, OUTPUT_LINKS, test_name, seed));
+    vertex_log_open({log_prefix, "_vertex.log"}, test_name, seed);
     g_correlator[0].u_logger.open({log_prefix, "_barrel.log"}, $sformatf(
                                   "TRACKS=30 HADRONIC=20 EM=15 MUONS=4 CANDIDATES=32 test=%s_barrel seed=%0d",
                                   test_name, seed));
@@ -320,14 +231,7 @@ module fu_vtx_two_modes_tb;
                                   "TRACKS=30 HADRONIC=20 EM=15 MUONS=4 CANDIDATES=32 test=%s_endcap seed=%0d",
                                   test_name, seed));
 
-    for (int link = 0; link < TRACK_LINKS; link++) begin
-      automatic logic [4:0] driven = 5'(link);
-      fork
-        vertex_drivers[driven].run();
-      join_none
-    end
     fork
-      vertex_host.run();
       correlator_hosts[0].run();
       correlator_hosts[1].run();
     join_none
@@ -341,23 +245,14 @@ module fu_vtx_two_modes_tb;
       end
     end
 
-    // Reset falls before the first edge and is released in mid-cycle
-    #1;
-    rst_n = 1'b0;
-    while (vertex_bus.cycle + 1 < reset_cycles) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_start(reset_cycles);
 
-    while (vertex_bus.cycle < end_cycle) begin
-      @(posedge clk);
-      if (vertex_bus.cycle > end_cycle + WATCHDOG_MARGIN) $fatal(1, "watchdog");
-    end
+    while (vertex_bus.cycle < end_cycle) @(posedge clk);
     vertex_logger.finish();
     g_correlator[0].u_logger.finish();
     g_correlator[1].u_logger.finish();
 
-    sent = 0;
-    foreach (vertex_drivers[link]) sent += vertex_drivers[link].sent;
+    sent = vertex_words_sent();
     $display("test %s seed %0d: %0d vertex finder words sent, end cycle %0d", test_name, seed, sent,
              vertex_bus.cycle);
     if (vertex_apb.num() != 0) $fatal(1, "%0d vertex finder APB transfers were not run", vertex_apb.num());
