@@ -286,6 +286,9 @@ def scenario_lines(name):
     if recipe not in recipes:
         raise SystemExit("error: unknown recipe %s" % recipe)
     seed = int(case["seed"])
+    # Helpers called without a generator draw from the module's, so it is
+    # seeded too and a test stays fixed by its seed.
+    random.seed(seed)
     scenario = Scenario(random.Random(seed), case, name)
     scenario.case_seed = seed
     recipes[recipe](scenario)
