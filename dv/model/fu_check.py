@@ -10,9 +10,8 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from fu_log_check import (BIT, HEX16, LogChecker, check, event_result, parse_apb, parse_bit,  # noqa: E402
-                          parse_common)
-from fu_log_check import parse_log as parse_any_log  # noqa: E402
+from fu_log_check import (BIT, HEX16, LogChecker, LogReader, check, crash_text, event_result,  # noqa: E402
+                          parse_apb, parse_bit, parse_common)
 from fu_model import LINKS, FuModel, Sizes  # noqa: E402
 
 SIZE_KEYS = {"TRACKS": "tracks", "HADRONIC": "hadronic", "EM": "em", "MUONS": "muons",
@@ -36,38 +35,48 @@ class Cycle:
         self.irq = None
 
 
-def parse_fields(kind, fields):
-    if kind in ("RESET", "READY", "IRQ"):
-        return parse_bit(fields)
-    if kind == "IN":
-        if len(fields) != 3 or fields[0] not in LINKS or not HEX16.match(fields[1]) or fields[2] not in BIT:
-            return None
-        return fields[0], int(fields[1], 16), int(fields[2])
-    if kind == "APB":
-        return parse_apb(fields, setup=False)
-    if kind == "OUT":
-        if len(fields) != 2 or not HEX16.match(fields[0]) or fields[1] not in BIT:
-            return None
-        return int(fields[0], 16), int(fields[1])
-    if kind == "PRESENT":
-        if len(fields) != 1 or not HEX16.match(fields[0]):
-            return None
-        return int(fields[0], 16)
-    return parse_common(kind, fields)
+class CorrelatorLogReader(LogReader):
+    word_kinds = ("IN",)
 
+    def __init__(self):
+        LogReader.__init__(self)
+        self.first_kind = None
 
-def store_word(entry, kind, value, cycle):
-    link, tdata, tlast = value
-    problem = None
-    if link in entry.words:
-        problem = "second %s word in cycle %d" % (link, cycle)
-    entry.words[link] = (tdata, tlast)
-    return problem
+    def parse_fields(self, kind, fields):
+        if kind in ("RESET", "READY", "IRQ"):
+            return parse_bit(fields)
+        if kind == "IN":
+            if len(fields) != 3 or fields[0] not in LINKS or not HEX16.match(fields[1]) or fields[2] not in BIT:
+                return None
+            return fields[0], int(fields[1], 16), int(fields[2])
+        if kind == "APB":
+            return parse_apb(fields, setup=False)
+        if kind == "OUT":
+            if len(fields) != 2 or not HEX16.match(fields[0]) or fields[1] not in BIT:
+                return None
+            return int(fields[0], 16), int(fields[1])
+        if kind == "PRESENT":
+            if len(fields) != 1 or not HEX16.match(fields[0]):
+                return None
+            return int(fields[0], 16)
+        return parse_common(kind, fields)
 
+    def new_cycle(self):
+        return Cycle()
 
-def parse_log(path):
-    """Per-cycle contents of a log, its CONFIG settings, END cycle and parse errors."""
-    return parse_any_log(path, parse_fields, Cycle, ("IN",), store_word, reset_first=True)
+    def store_word(self, entry, kind, value, cycle):
+        link, tdata, tlast = value
+        problem = None
+        if link in entry.words:
+            problem = "second %s word in cycle %d" % (link, cycle)
+        entry.words[link] = (tdata, tlast)
+        return problem
+
+    def note_line(self, number, cycle, kind):
+        if self.first_kind is None:
+            self.first_kind = kind
+            if kind != "RESET":
+                self.errors.append("line %d: first line is %s, not RESET" % (number, kind))
 
 
 # -----------------------------------------------------------------------------
@@ -256,22 +265,32 @@ class Checker(LogChecker):
         return lines, passed, failed, emitted
 
 
+def replay(handle):
+    """Reads the whole log, then replays it."""
+    reader = CorrelatorLogReader()
+    reader.read(handle)
+    end = reader.end
+    if end is None and reader.cycles:
+        end = max(reader.cycles)
+    checker = Checker(reader.cycles, reader.config, end)
+    try:
+        checker.run()
+    except Exception as error:  # a model crash is a failure, never a pass
+        reader.errors.append(crash_text(error))
+    return checker, reader.config, reader.errors
+
+
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Check a Fusilier-PF simulation log against the model")
-    parser.add_argument("log")
+    parser.add_argument("log", help="simulation log, or - to read it from standard input")
     parser.add_argument("--expect-events", type=int, default=None,
                         help="number of event closes the test expects (0 allows a log without events)")
     parser.add_argument("--report", default=None)
     args = parser.parse_args(argv)
-
-    def make_checker(cycles, config, end):
-        if end is None and cycles:
-            end = max(cycles)
-        return Checker(cycles, config, end)
 
     def closing_checks(checker, emitted):
         if args.expect_events is not None:
@@ -282,7 +301,7 @@ def main(argv=None):
             return ["no event was emitted and compared"]
         return []
 
-    return check(args.log, args.report, parse_log, make_checker, closing_checks, GLOBAL_REPORT_LIMIT)
+    return check(args.log, args.report, replay, closing_checks, GLOBAL_REPORT_LIMIT)
 
 
 if __name__ == "__main__":

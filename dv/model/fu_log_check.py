@@ -52,64 +52,90 @@ def parse_common(kind, fields):
 # -----------------------------------------------------------------------------
 # Log parsing
 # -----------------------------------------------------------------------------
-def parse_log(path, parse_fields, new_cycle, word_kinds, store_word, reset_first):
-    """Per-cycle contents of a log, its CONFIG settings, END cycle and parse errors.
+class LogReader:
+    """Per-cycle contents of a log, fed line by line, with its CONFIG settings, END cycle and parse errors.
 
-    parse_fields(kind, fields) gives a line's value or None. Lines of
-    word_kinds go to store_word(entry, kind, value, cycle), which returns an
-    error text for a second word in one cycle, and every other kind sets the
-    entry attribute of its lower-case name once per cycle. With reset_first,
-    the first line after the CONFIG lines must be RESET.
+    A block's reader gives parse_fields(kind, fields), which returns a line's
+    value or None, and new_cycle(). Lines of word_kinds go to
+    store_word(entry, kind, value, cycle), which returns an error text for a
+    second word in one cycle, and every other kind sets the entry attribute of
+    its lower-case name once per cycle. note_line(number, cycle, kind) sees
+    every line that is neither CONFIG nor rejected, END included, before it is
+    stored.
     """
-    cycles = {}
-    config = {}
-    errors = []
-    end = None
-    first_kind = None
-    previous = -1
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            text = line.rstrip("\n")
-            tokens = text.split()
-            if end is not None:
-                errors.append("line %d: text after END: %r" % (number, text))
-                continue
-            if len(tokens) < 2 or not tokens[0].isdigit():
-                errors.append("line %d: unparsed: %r" % (number, text))
-                continue
-            cycle = int(tokens[0])
-            kind = tokens[1]
-            value = parse_fields(kind, tokens[2:])
-            if value is None:
-                errors.append("line %d: unparsed: %r" % (number, text))
-                continue
-            if cycle < previous:
-                errors.append("line %d: cycle %d out of order" % (number, cycle))
-                continue
-            previous = cycle
-            if kind == "CONFIG":
-                config.update(value)
-                continue
-            if reset_first and first_kind is None:
-                first_kind = kind
-                if kind != "RESET":
-                    errors.append("line %d: first line is %s, not RESET" % (number, kind))
-            if kind == "END":
-                end = cycle
-                continue
-            entry = cycles.setdefault(cycle, new_cycle())
-            if kind in word_kinds:
-                problem = store_word(entry, kind, value, cycle)
-                if problem:
-                    errors.append("line %d: %s" % (number, problem))
-                continue
-            attribute = kind.lower()
-            if getattr(entry, attribute) is not None:
-                errors.append("line %d: second %s line in cycle %d" % (number, kind, cycle))
-            setattr(entry, attribute, value)
-    if end is None:
-        errors.append("no END line")
-    return cycles, config, end, errors
+
+    word_kinds = ()
+
+    def __init__(self):
+        self.cycles = {}
+        self.config = {}
+        self.errors = []
+        self.end = None
+        self.previous = -1
+        self.number = 0
+
+    def parse_fields(self, kind, fields):
+        raise NotImplementedError
+
+    def new_cycle(self):
+        raise NotImplementedError
+
+    def store_word(self, entry, kind, value, cycle):
+        raise NotImplementedError
+
+    def note_line(self, number, cycle, kind):
+        pass
+
+    def feed(self, line):
+        self.number += 1
+        number = self.number
+        text = line.rstrip("\n")
+        tokens = text.split()
+        if self.end is not None:
+            self.errors.append("line %d: text after END: %r" % (number, text))
+            return
+        if len(tokens) < 2 or not tokens[0].isdigit():
+            self.errors.append("line %d: unparsed: %r" % (number, text))
+            return
+        cycle = int(tokens[0])
+        kind = tokens[1]
+        value = self.parse_fields(kind, tokens[2:])
+        if value is None:
+            self.errors.append("line %d: unparsed: %r" % (number, text))
+            return
+        if cycle < self.previous:
+            self.errors.append("line %d: cycle %d out of order" % (number, cycle))
+            return
+        self.previous = cycle
+        if kind == "CONFIG":
+            self.config.update(value)
+            return
+        self.note_line(number, cycle, kind)
+        if kind == "END":
+            self.end = cycle
+            return
+        entry = self.cycles.setdefault(cycle, self.new_cycle())
+        if kind in self.word_kinds:
+            problem = self.store_word(entry, kind, value, cycle)
+            if problem:
+                self.errors.append("line %d: %s" % (number, problem))
+            return
+        attribute = kind.lower()
+        if getattr(entry, attribute) is not None:
+            self.errors.append("line %d: second %s line in cycle %d" % (number, kind, cycle))
+        setattr(entry, attribute, value)
+
+    def finish(self):
+        if self.end is None:
+            self.errors.append("no END line")
+
+    def read(self, handle):
+        for line in handle:
+            self.feed(line)
+        self.finish()
+
+    def last_cycle(self):
+        return self.end if self.end is not None else max(self.previous, 0)
 
 
 # -----------------------------------------------------------------------------
@@ -136,6 +162,10 @@ class LogChecker:
         return []
 
 
+def crash_text(error):
+    return "model crashed: %r" % (error,)
+
+
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
@@ -152,27 +182,25 @@ def event_result(lines, head, result, problems):
     return True
 
 
-def check(log, report, parse, make_checker, closing_checks, limit):
-    """Replays a log and reports it, returning the exit status.
+def check(log, report, replay, closing_checks, limit):
+    """Replays a log, or standard input for -, and reports it, returning the exit status.
 
-    make_checker(cycles, config, end) gives an object with run(),
-    event_lines() and summary_lines(). closing_checks(checker, emitted) gives
-    the failures of the test's expectations. A model crash is a failure,
-    never a pass.
+    replay(handle) reads the log and gives a LogChecker with event_lines(),
+    the CONFIG settings and the parse errors, a model crash among them.
+    closing_checks(checker, emitted) gives the failures of the test's
+    expectations. A model crash is a failure, never a pass.
     """
     lines = []
     try:
-        cycles, config, end, errors = parse(log)
+        if log == "-":
+            checker, config, errors = replay(sys.stdin)
+        else:
+            with open(log) as handle:
+                checker, config, errors = replay(handle)
     except OSError as error:
         print("check: cannot read %s: %s" % (log, error))
         print("check: 0 passed, 1 failed")
         return 1
-
-    checker = make_checker(cycles, config, end)
-    try:
-        checker.run()
-    except Exception as error:
-        errors.append("model crashed: %r" % (error,))
 
     if config:
         lines.append("config %s" % " ".join("%s=%s" % item for item in sorted(config.items())))

@@ -6,18 +6,15 @@
 
 import argparse
 import os
-import re
 import sys
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(1, os.path.join(HERE, "..", "..", "model"))
 
+from fu_log_check import (BIT, HEX16, LogChecker, LogReader, check, crash_text, event_result,  # noqa: E402
+                          parse_apb, parse_bit, parse_common)
 from fu_vtx_model import FLAG_NAMES, REGISTER_NAMES, Sizes, VtxModel  # noqa: E402
-
-HEX16 = re.compile(r"^[0-9a-fA-F]{16}$")
-HEX8  = re.compile(r"^[0-9a-fA-F]{8}$")
-HEX4  = re.compile(r"^[0-9a-fA-F]{4}$")
-HEX1  = re.compile(r"^[0-9a-fA-F]$")
-BIT   = ("0", "1")
 
 SIZE_KEYS = {"TRACK_LINKS": "track_links", "LINK_TRACKS": "link_tracks", "OUTPUT_LINKS": "output_links"}
 
@@ -37,97 +34,44 @@ class Cycle:
         self.irq = None
 
 
-def parse_fields(kind, fields):
-    if kind in ("RESET", "IRQ"):
-        if len(fields) != 1 or fields[0] not in BIT:
-            return None
-        return int(fields[0])
-    if kind in ("IN", "OUT"):
-        if len(fields) != 3 or not fields[0].isdigit() or not HEX16.match(fields[1]) or fields[2] not in BIT:
-            return None
-        return int(fields[0]), int(fields[1], 16), int(fields[2])
-    if kind == "APB":
-        if (len(fields) != 6 or fields[0] not in ("W", "R") or not HEX4.match(fields[1])
-                or not HEX8.match(fields[2]) or not HEX1.match(fields[3]) or fields[4] not in BIT
-                or not fields[5].isdigit()):
-            return None
-        return (fields[0] == "W", int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4]),
-                int(fields[5]))
-    if kind == "END":
-        return True if not fields else None
-    if kind == "CONFIG":
-        settings = {}
-        for token in fields:
-            if "=" not in token:
-                return None
-            key, value = token.split("=", 1)
-            settings[key] = value
-        return settings
-    return None
-
-
-class LogReader:
-    """Per-cycle contents of a log, read line by line, with its CONFIG settings, END cycle and parse errors."""
+class VertexLogReader(LogReader):
+    word_kinds = ("IN", "OUT")
 
     def __init__(self):
-        self.cycles = {}
-        self.config = {}
-        self.errors = []
-        self.end = None
-        self.previous = -1
-        self.number = 0
+        LogReader.__init__(self)
         self.reset_at_zero = False
 
-    def feed(self, line):
-        self.number += 1
-        number = self.number
-        text = line.rstrip("\n")
-        tokens = text.split()
-        if self.end is not None:
-            self.errors.append("line %d: text after END: %r" % (number, text))
-            return
-        if len(tokens) < 2 or not tokens[0].isdigit():
-            self.errors.append("line %d: unparsed: %r" % (number, text))
-            return
-        cycle = int(tokens[0])
-        kind = tokens[1]
-        value = parse_fields(kind, tokens[2:])
-        if value is None:
-            self.errors.append("line %d: unparsed: %r" % (number, text))
-            return
-        if cycle < self.previous:
-            self.errors.append("line %d: cycle %d out of order" % (number, cycle))
-            return
-        self.previous = cycle
-        if kind == "CONFIG":
-            self.config.update(value)
-            return
-        if kind == "END":
-            self.end = cycle
-            return
-        entry = self.cycles.setdefault(cycle, Cycle())
+    def parse_fields(self, kind, fields):
+        if kind in ("RESET", "IRQ"):
+            return parse_bit(fields)
         if kind in ("IN", "OUT"):
-            link, tdata, tlast = value
-            table = entry.words if kind == "IN" else entry.outputs
-            if link in table:
-                self.errors.append("line %d: second %s word of link %d in cycle %d" % (number, kind, link, cycle))
-            table[link] = (tdata, tlast)
-            return
-        attribute = kind.lower()
-        if getattr(entry, attribute) is not None:
-            self.errors.append("line %d: second %s line in cycle %d" % (number, kind, cycle))
-        setattr(entry, attribute, value)
+            if len(fields) != 3 or not fields[0].isdigit() or not HEX16.match(fields[1]) or fields[2] not in BIT:
+                return None
+            return int(fields[0]), int(fields[1], 16), int(fields[2])
+        if kind == "APB":
+            return parse_apb(fields, setup=True)
+        return parse_common(kind, fields)
+
+    def new_cycle(self):
+        return Cycle()
+
+    def store_word(self, entry, kind, value, cycle):
+        link, tdata, tlast = value
+        table = entry.words if kind == "IN" else entry.outputs
+        problem = None
+        if link in table:
+            problem = "second %s word of link %d in cycle %d" % (kind, link, cycle)
+        table[link] = (tdata, tlast)
+        return problem
+
+    def note_line(self, number, cycle, kind):
         if kind == "RESET" and cycle == 0:
             self.reset_at_zero = True
 
     def finish(self):
-        if self.end is None:
-            self.errors.append("no END line")
+        LogReader.finish(self)
         if not self.reset_at_zero:
             self.errors.append("no RESET line at cycle 0")
-
-    def last_cycle(self):
-        return self.end if self.end is not None else max(self.previous, 0)
 
 
 # -----------------------------------------------------------------------------
@@ -143,29 +87,17 @@ def register_name(address):
     return REGISTER_NAMES.get(address, "%04x" % address)
 
 
-class Checker:
+class Checker(LogChecker):
     def __init__(self, cycles, config):
-        sizes = Sizes()
-        for key, name in SIZE_KEYS.items():
-            if key in config:
-                setattr(sizes, name, int(config[key]))
-        self.sizes = sizes
-        self.model = VtxModel(sizes)
+        LogChecker.__init__(self, Sizes(), SIZE_KEYS, config)
+        self.model = VtxModel(self.sizes)
         self.cycles = cycles
-        self.failures = {}
-        self.global_failures = []
         self.apb_checked = 0
         self.words_checked = 0
         self.reset = 0
         self.irq = None
         self.irq_failed = False
         self.next_cycle = 0
-
-    def fail(self, record, message):
-        if record is None:
-            self.global_failures.append(message)
-        else:
-            self.failures.setdefault(id(record), []).append(message)
 
     def compare_outputs(self, cycle, seen, expected):
         for link in range(self.sizes.output_links):
@@ -267,10 +199,34 @@ class Checker:
             self.check_cycle(self.next_cycle, entry)
             self.next_cycle += 1
 
+    def event_lines(self):
+        lines = []
+        passed = failed = emitted = 0
+        for record in self.model.events:
+            problems = list(self.failures.get(id(record), []))
+            if record.fate == "emitted":
+                emitted += 1
+                result = "emitted flags %s" % flag_text(record.flags)
+            elif record.fate == "discarded":
+                result = "discarded for spacing"
+            elif record.fate == "reset":
+                result = "lost in reset"
+            else:
+                result = "still in flight at END"
+                problems.append("event did not complete before END")
+            if event_result(lines, "event %04x C=%d" % (record.event_id, record.close), result, problems):
+                passed += 1
+            else:
+                failed += 1
+        return lines, passed, failed, emitted
+
+    def summary_lines(self):
+        return ["check: %d output words, %d APB transfers compared" % (self.words_checked, self.apb_checked)]
+
 
 def check_lines(handle):
     """Reads a log and replays each cycle once every line of it is read, so a log can be checked as it grows."""
-    reader = LogReader()
+    reader = VertexLogReader()
     checker = None
     crash = None
     for line in handle:
@@ -292,7 +248,7 @@ def check_lines(handle):
         except Exception as error:  # a model crash is a failure, never a pass
             crash = error
     if crash is not None:
-        reader.errors.append("model crashed: %r" % (crash,))
+        reader.errors.append(crash_text(crash))
     return checker, reader.config, reader.errors
 
 
@@ -305,34 +261,6 @@ def signed10(value):
 # Report
 # -----------------------------------------------------------------------------
 
-def event_lines(checker):
-    lines = []
-    passed = failed = emitted = 0
-    for record in checker.model.events:
-        problems = list(checker.failures.get(id(record), []))
-        if record.fate == "emitted":
-            emitted += 1
-            result = "emitted flags %s" % flag_text(record.flags)
-        elif record.fate == "discarded":
-            result = "discarded for spacing"
-        elif record.fate == "reset":
-            result = "lost in reset"
-        else:
-            result = "still in flight at END"
-            problems.append("event did not complete before END")
-        if problems:
-            failed += 1
-            lines.append("event %04x C=%d FAIL %s: %s" % (record.event_id, record.close, result, problems[0]))
-            for problem in problems[1:4]:
-                lines.append("    %s" % problem)
-            if len(problems) > 4:
-                lines.append("    ... %d more" % (len(problems) - 4))
-        else:
-            passed += 1
-            lines.append("event %04x C=%d pass %s" % (record.event_id, record.close, result))
-    return lines, passed, failed, emitted
-
-
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Check a vertex finder simulation log against the model")
     parser.add_argument("log", help="simulation log, or - to read it from standard input")
@@ -343,46 +271,19 @@ def main(argv=None):
     parser.add_argument("--report", default=None)
     args = parser.parse_args(argv)
 
-    lines = []
-    try:
-        if args.log == "-":
-            checker, config, errors = check_lines(sys.stdin)
-        else:
-            with open(args.log) as handle:
-                checker, config, errors = check_lines(handle)
-    except OSError as error:
-        print("check: cannot read %s: %s" % (args.log, error))
-        print("check: 0 passed, 1 failed")
-        return 1
+    def closing_checks(checker, emitted):
+        problems = []
+        discarded = sum(1 for record in checker.model.events if record.fate == "discarded")
+        if args.expect_emitted is not None and emitted != args.expect_emitted:
+            problems.append("scenario intends %d emitted events, the model emitted %d" % (args.expect_emitted, emitted))
+        if args.expect_discarded is not None and discarded != args.expect_discarded:
+            problems.append("scenario intends %d discarded closes, the model discarded %d"
+                            % (args.expect_discarded, discarded))
+        if emitted == 0 and checker.apb_checked == 0:
+            problems.append("nothing was compared")
+        return problems
 
-    if config:
-        lines.append("config %s" % " ".join("%s=%s" % item for item in sorted(config.items())))
-    event_report, passed, failed, emitted = event_lines(checker)
-    lines.extend(event_report)
-
-    others = errors + checker.global_failures
-    discarded = sum(1 for record in checker.model.events if record.fate == "discarded")
-    if args.expect_emitted is not None and emitted != args.expect_emitted:
-        others.append("scenario intends %d emitted events, the model emitted %d" % (args.expect_emitted, emitted))
-    if args.expect_discarded is not None and discarded != args.expect_discarded:
-        others.append("scenario intends %d discarded closes, the model discarded %d"
-                      % (args.expect_discarded, discarded))
-    if emitted == 0 and checker.apb_checked == 0:
-        others.append("nothing was compared")
-    for message in others[:GLOBAL_REPORT_LIMIT]:
-        lines.append("FAIL %s" % message)
-    if len(others) > GLOBAL_REPORT_LIMIT:
-        lines.append("FAIL ... %d more" % (len(others) - GLOBAL_REPORT_LIMIT))
-    failed += len(others)
-    lines.append("check: %d output words, %d APB transfers compared" % (checker.words_checked, checker.apb_checked))
-    lines.append("check: %d passed, %d failed" % (passed, failed))
-
-    text = "\n".join(lines) + "\n"
-    sys.stdout.write(text)
-    if args.report:
-        with open(args.report, "w") as handle:
-            handle.write(text)
-    return 0 if failed == 0 else 1
+    return check(args.log, args.report, check_lines, closing_checks, GLOBAL_REPORT_LIMIT)
 
 
 if __name__ == "__main__":
