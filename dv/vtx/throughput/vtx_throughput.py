@@ -33,7 +33,7 @@ ACCEPT_OFFSET  = 3
 FIRST_ACCESS   = 12
 ENABLE_TO_DATA = 6
 END_MARGIN     = 40
-STAGING_SPAN   = 2
+TRANSFER_SPAN  = 3
 TEST_NAME      = "vtx_throughput_stream"
 CHECK_LINE     = re.compile(r"^check: (\d+) passed, (\d+) failed$")
 EVENT_LINE     = re.compile(r"^event ([0-9a-f]{4}) C=(\d+) (pass|FAIL)")
@@ -92,8 +92,8 @@ def plan(arguments):
     initial = segment_settings(0, arguments.seed, counts[0])
     writes = [(vtx_generator.IRQ_ENABLE, vtx_generator.STICKY_ALL)] + staging_writes(initial)
     writes.append((vtx_generator.CONTROL, vtx_generator.CONTROL_COMMIT))
-    actions = [(FIRST_ACCESS + 2 * index, address, data) for index, (address, data) in enumerate(writes)]
-    enable = FIRST_ACCESS + 2 * len(writes) + 4
+    actions = [(FIRST_ACCESS + TRANSFER_SPAN * index, address, data) for index, (address, data) in enumerate(writes)]
+    enable = FIRST_ACCESS + TRANSFER_SPAN * len(writes) + 4
     actions.append((enable, vtx_generator.CONTROL, vtx_generator.CONTROL_ENABLE))
     first_data = enable + ENABLE_TO_DATA
 
@@ -105,7 +105,7 @@ def plan(arguments):
         commit = close_cycle(first_data, first - 2) + ACCEPT_OFFSET + offset
         staging = staging_writes(settings)
         for position, (address, data) in enumerate(staging):
-            actions.append((commit - STAGING_SPAN * (len(staging) - position), address, data))
+            actions.append((commit - TRANSFER_SPAN * (len(staging) - position), address, data))
         actions.append((commit, vtx_generator.CONTROL, vtx_generator.CONTROL_ENABLE | vtx_generator.CONTROL_COMMIT))
         commits.append((index, offset, commit))
 
