@@ -401,13 +401,12 @@ Note that the table lookup in fu_puppi is evaluated for pairs that the cone or a
 Results
 -------
 
-The figures below were measured by ``make coverage`` (``dv/coverage/run_coverage.sh``) over 60 tests, all passing. The second row counts the same run with no exclusion applied.
+The figures below were measured by ``make coverage`` (``dv/coverage/run_coverage.sh correlator``) in the CI run of ``make check``, over the 63 tests of ``tests.list``, all passing. The exclusions remove 109 annotated lines and 72 branch arms.
 
 ============================== ========================= =========================
 Scope                          Lines                     Branch arms
 ============================== ========================= =========================
-RTL, with exclusions           100 % (1,876 of 1,876)    100 % (989 of 989)
-RTL, without exclusions        95.7 % (1,899 of 1,985)   95.4 % (1,012 of 1,061)
+RTL, with exclusions           100 % (1,900 of 1,900)    100 % (996 of 996)
 Every file, with exclusions    100 %                     100 %
 ============================== ========================= =========================
 

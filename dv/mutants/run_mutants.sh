@@ -12,7 +12,7 @@
 # dv/mutants and dv/tests/run_test.sh. Paths are relative to the repository.
 # --shared-build runs the tests on the unchanged copy in one build folder.
 # MUTANT_TIME_LIMIT sets the wall-clock limit per run in seconds (default
-# three times the test's run on the unchanged copy, at least 300 s).
+# three times the test's run on the unchanged copy, at least 1200 s).
 # PROOF_TIME_LIMIT sets the limit of one eqy proof (default 1800 s).
 
 set -u -o pipefail
@@ -253,8 +253,12 @@ for test in "${tests[@]}"; do
     echo "mutants: baseline $test $result, see $baseline/$name.log"
   fi
   [ "$test" != "${tests[0]}" ] && seconds=$((${seconds:-0} + build_seconds))
+  # The limit only guards against a stuck build or simulator. A mutant that
+  # runs away is stopped by the testbench's cycle watchdog, which is a kill.
+  # The floor is wide because each mutant builds again, and a build on a
+  # loaded machine took more than 300 s.
   limit=$((3 * ${seconds:-0}))
-  [ $limit -lt 300 ] && limit=300
+  [ $limit -lt 1200 ] && limit=1200
   test_limit[$test]=${MUTANT_TIME_LIMIT:-$limit}
 done
 
