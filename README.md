@@ -4,7 +4,7 @@ Fusilier-PF is a set of fixed-latency trigger blocks for a collider trigger ASIC
 
 | Block | Top level | Status |
 |---|---|---|
-| Particle-flow and PUPPI correlator | fu_top | Feature complete, release checks open in the known-issues list |
+| Particle-flow and PUPPI correlator | fu_top | Release 1.0, except the layout check of ``make pnr``, which passes for fu_out, fu_pv and fu_esum only (see the known issues) |
 | Vertex finder | fu_vtx_top | Complete, with the misses of the known-issues list |
 
 The correlator works on one detector region. It takes tracks, hadronic clusters, EM clusters, muons and a vertex word on five valid-only AXI4-Stream links, and emits up to 32 PUPPI-weighted candidates per event, sorted by pT, on one AXI4-Stream output. It accepts an event every 63 cycles at 425 MHz and emits each one 296 cycles after its last input word.
@@ -76,8 +76,9 @@ It runs ``make lint elab test coverage formal mutants`` for the correlator and f
 |---|---|
 | lint | Verilator -Wall and slang on the correlator's full-size and reduced builds and on the vertex finder |
 | elab | Yosys read_slang on both tops, checks for latches, loops, undriven and multiply driven nets |
-| test | Both blocks' model self-tests, unit testbenches, top-level suites, accuracy and throughput runs, and the vertex finder's two-mode test |
-| test-top | The correlator suite of dv/tests/tests.list against its bit-exact model |
+| test | Both blocks' model self-tests, unit testbenches, top-level suites (the correlator's at full and at reduced size), accuracy and throughput runs, and the vertex finder's two-mode test |
+| test-top | The correlator suite of dv/tests/tests.list against its bit-exact model, JOBS tests at a time |
+| test-reduced | The same suite at the reduced size of the layout build (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) |
 | accuracy | PUPPI weights of the RTL against the NumPy float model on pile-up samples |
 | throughput | 10,000 back-to-back correlator events, every one compared with the model, latency measured |
 | coverage | Line and branch coverage of both blocks' RTL over their suites, and the test plans' cover points |
@@ -87,11 +88,11 @@ It runs ``make lint elab test coverage formal mutants`` for the correlator and f
 | vtx-test-unit | The fu_vtx_hist unit testbench with flop RAMs and with the macro models |
 | vtx-two-modes | Two output links in two modes feeding two correlators, each checked by its own model |
 | vtx-accuracy | Vertex centroids of the RTL against the NumPy float model on pile-up samples |
-| vtx-throughput | 10,000 generated vertex finder events at one close every 63 cycles, every one compared with the model, latency measured |
+| vtx-throughput | 10,000 generated vertex finder events at one close every 63 cycles in one stream from one reset, every one compared with the model, latency measured |
 | synth, vtx-synth | Yosys synthesis for ASAP7 with RAM macros, and slow-corner timing with OpenSTA (not run in CI) |
 | pnr | The layout flow's synthesis of the reduced fu_top, then the correlator units one by one with routing, router DRC and two-corner slack checks (not run in CI) |
 | vtx-pnr | The vertex finder's reduced build through the layout flow with the same checks (not run in CI) |
-| gate | The correlator's reduced netlist in one top-level test against the model, and its control outputs through reset from X in Icarus (not run in CI) |
+| gate | The project's sequential cell models against the platform's, then the correlator's reduced netlist in one top-level test against the model, and its control outputs through reset from X in Icarus (not run in CI) |
 
 ## Features that work
 
@@ -102,7 +103,7 @@ Correlator:
 * Linking with 20 dR² lanes in two passes, muon arbitration, saturating cluster sums, calibration by gain table, neutral truncation by rank, vertex association by eta band.
 * PUPPI weights from 16 pair units with a reciprocal table, a 24-bit saturating sum, a log2 table and a per-mode logistic table indexed to the nearest step.
 * Sorting and merge-truncate to 32 candidates, end-aligned output at a fixed latency, the SLACK drop rule and OUTPUT_STALL.
-* APB registers with registered read data, two configuration banks, bank swap at an event boundary, busy tracking, sticky status with the exact edge of every change, interrupt and counters, and a C register header.
+* APB registers with every response from flops (writes and register reads take one wait state, table reads two), two configuration banks, bank swap at an event boundary, busy tracking, sticky status with the exact edge of every change, interrupt and counters, and a C register header.
 
 Vertex finder:
 
@@ -111,7 +112,7 @@ Vertex finder:
 * Lockstep merge of the 18 partial histograms, window sums for W of 1 to 4, the peak rule with neighbours at distances 1 to W, a running top two with ties to the lower position.
 * Centroids by a generated reciprocal table and a multiply, bit-exact to the datasheet's integer rule.
 * Vertex frames on three output links at a fixed latency of 84 cycles, each link with its own mode, accepted by the correlator's vertex link unchanged.
-* APB registers with staged configuration and COMMIT at an accepted close or while idle, status, sticky bits with interrupt enables, event and discard counters, the last event's vertices, and a C register header.
+* APB registers with every response from flops and one wait state on every transfer, staged configuration and COMMIT at an accepted close or while idle, status, sticky bits with interrupt enables, event and discard counters, the last event's vertices, and a C register header.
 
 ## Measured results
 
@@ -124,29 +125,33 @@ Correlator:
 | Events checked bit-exact at one close every 63 cycles | 10,000 of 10,000 | 10,000 | throughput |
 | Latency from last input word to last output word | 296 cycles on every event and mode | one value, at most 300 | throughput |
 | PUPPI weights within 2/256 of the NumPy float model | 100.0% of 5,987 emitted neutrals in 600 pile-up events, no miss | at least 99% of neutrals | accuracy |
-| Synthesized cells, flattened, macros excluded | 115,013 | under 120,000 | synth |
-| Flip-flops, flattened | 12,838 | under 25,000 | synth |
-| Cells with unit boundaries kept | 121,009 (fu_puppi 55,081, fu_link 19,894, fu_sort 18,307, fu_in 9,016, fu_csr 8,604) | not judged | synth |
-| Worst setup slack at 425 MHz, slow corner, before layout | +387.6 ps | 0 or more | synth |
+| Synthesized cells, flattened, macros excluded | 115,161 | under 120,000 | synth |
+| Flip-flops, flattened | 12,836 | under 25,000 | synth |
+| Cells with unit boundaries kept | 121,064 (fu_puppi 54,962, fu_link 19,134, fu_sort 18,937, fu_in 8,989, fu_csr 8,958, fu_esum 6,078, fu_pv 2,092, fu_out 1,887) | not judged | synth |
+| Worst setup slack at 425 MHz, slow corner, before layout | +670.2 ps, from apb_paddr into a fu_csr flip-flop | 0 or more | synth |
 | RAM macros | 23 fakeregfile_128x64, 7 fakeregfile_64x64, 3 fakeregfile_32x46 | | synth |
 | Cells of the reduced fu_top in the layout flow's synthesis, macros excluded | 99,746, of which 11,035 flip-flops, and 32 macros | not judged | pnr |
-| Layout of fu_csr alone at full size, 14,261 cells after layout and 18 macros | all 15,324 signal nets routed, 0 router DRC violations | every net routed, no violation | pnr |
-| Slack of the fu_csr layout at 425 MHz, slow (WC) and fast (BC) corners | setup +298.6 ps WC and +763.8 ps BC, hold +58.1 ps WC and +38.5 ps BC | 0 or more | pnr |
-| Line and branch coverage of the RTL, exclusions with reasons | 100.0% of lines, 100.0% of branches, all 81 cover points hit | 90% | coverage |
-| Formal proofs and covers | 14 of 14 pass: 8 proofs unbounded or by induction, 3 bounded (depths 28, 70 and 120), 3 cover runs | | formal |
+| Layouts of single units at full size, with HOLD_SLACK_MARGIN 20 ps | fu_out 2,834 cells and 1 macro, fu_pv 3,368 cells and 2 macros, fu_esum 8,752 cells and 4 macros, each with every signal net routed (3,881, 4,430 and 9,441 nets) and 0 router DRC violations | every net routed, no violation | pnr |
+| Slack of those layouts at 425 MHz, slow (WC) and fast (BC) corners | fu_out setup +865.5 ps WC and +1,039.1 ps BC, hold +21.6 ps WC and +15.0 ps BC. fu_pv setup +1,133.6 ps WC and +1,400.0 ps BC, hold +11.2 ps WC and +1.9 ps BC. fu_esum setup +679.8 ps WC and +1,290.6 ps BC, hold +41.8 ps WC and +15.5 ps BC | 0 or more | pnr |
+| Top-level tests at the reduced size, bit-exact with the model | 63 of 63 | every test | test-reduced |
+| Sequential cell models of the gate run against the platform's models in Icarus | equal in all 1,919,847 known values of 40,000 samples | every value equal | gate |
+| Synthesized netlist of the reduced fu_top (layout flow's synthesis) in back_to_back_full, Verilator | 48 of 48 events bit-exact with the model | one top-level test passes | gate |
+| The same netlist from X through reset in Icarus, platform cell models | every control output known in all 208 cycles from reset, a CONFIG_ID read right, and the check fails with each of the 5 outputs forced to X | every control output known | gate |
+| Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 1,900 lines, 100.0% of 996 branch arms, all 81 cover points hit | 90% | coverage |
+| Formal proofs and covers | 19 of 19 pass: 13 proofs unbounded or by induction, 2 bounded (depths 28 and 120), 4 cover runs | | formal |
 | Mutants | 28 killed, 1 proved equivalent by eqy (m22), 1 waived with its reason (m16), 0 not run | every mutant killed or proved equivalent, at most two waived | mutants |
 
 Vertex finder:
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
-| Events checked bit-exact at one close every 63 cycles | 10,000 of 10,000, in 40 runs of 250 back-to-back events from reset | 10,000 | vtx-throughput |
+| Events checked bit-exact at one close every 63 cycles | 10,000 of 10,000 in one stream from one reset, with 39 configuration commits in the stream | 10,000 | vtx-throughput |
 | Latency from last input word to last output word | 84 cycles on every event | one value, at most 100 | vtx-throughput |
 | Centroids within 1 z0 LSB of the NumPy float model | 100% of 640 vertices in 320 pile-up events, largest difference 0.507 LSB, no miss | at least 99% of vertices | vtx-accuracy |
 | Two output links in barrel and endcap mode feeding two correlators | 12 of 12 events in each correlator equal to its model, each header in its own mode, no flag | | vtx-two-modes |
-| Synthesized cells, flattened, macros excluded | 61,283 | under 45,000 | vtx-synth |
+| Synthesized cells, flattened, macros excluded | 61,520 | under 45,000 | vtx-synth |
 | Flip-flops, flattened | 7,923 | under 10,000 | vtx-synth |
-| Cells with unit boundaries kept | 68,717 (18 x fu_vtx_hist 37,089, fu_vtx_in 11,661, fu_vtx_peak 7,742, fu_vtx_merge 6,184, fu_vtx_centroid 3,944) | not judged | vtx-synth |
+| Cells with unit boundaries kept | 68,989 (18 x fu_vtx_hist 37,089, fu_vtx_in 11,661, fu_vtx_peak 8,052, fu_vtx_merge 6,184, fu_vtx_centroid 3,894) | not judged | vtx-synth |
 | Worst setup slack at 425 MHz, slow corner, before layout | +384.1 ps | 0 or more | vtx-synth |
 | RAM macros | 36 fakeregfile_64x64 | | vtx-synth |
 | Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 811 lines, 100.0% of 446 branch arms, all 53 cover points hit | 90% | vtx-coverage |
@@ -155,7 +160,7 @@ Vertex finder:
 
 ``make check`` took 2,189 s on 8 cores in the run before landing, with a layout running beside it. In that run the vertex finder's mutants took 982 s, its throughput run 233 s and its accuracy run 71 s, each with 4 jobs, and the correlator's proofs took 433 s of wall time and its mutants about 17 minutes with 4 jobs.
 
-The correlator's full size is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here. The reduced build of ``syn/orfs/config.mk`` (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) still synthesizes to 99,778 cells with 32 macros in the layout flow, because the 16 PUPPI pair units, the 20 link lanes and the sorter do not shrink with the object counts, and PAIR_UNITS below 16 breaks the fixed schedule. ``make pnr`` therefore runs the layout flow's synthesis of the reduced fu_top, which gives the netlist for ``make gate``, and lays out the units one by one at full size from the same ``config.mk`` and SDC, with ``FU_PNR_UNIT`` naming the unit. A unit's ``rst_n`` is its synchronized reset and is timed like any other input. fu_puppi, with 55,081 cells alone, is past the limit and has no layout. The vertex finder is past 40,000 cells too, so ``syn/orfs/vtx_config.mk`` lays out a build with 4 of the 18 track links and every other size unchanged.
+The correlator's full size is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here. The reduced build of ``syn/orfs/config.mk`` (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) still synthesizes to 99,778 cells with 32 macros in the layout flow, because the 16 PUPPI pair units, the 20 link lanes and the sorter do not shrink with the object counts, and PAIR_UNITS below 16 breaks the fixed schedule. ``make pnr`` therefore runs the layout flow's synthesis of the reduced fu_top, which gives the netlist for ``make gate``, and lays out the units one by one at full size from the same ``config.mk`` and SDC (``syn/fu_constraints.sdc``, shared with the vertex finder), with ``FU_PNR_UNIT`` naming the unit. Hold is repaired to a margin of 20 ps (HOLD_SLACK_MARGIN), because without it the routed fu_out ended at -0.03 ps of hold slack at the slow corner. A unit's ``rst_n`` is its synchronized reset and is timed like any other input. fu_puppi, with 54,962 cells alone, is past the limit and has no layout. The vertex finder is past 40,000 cells too, so ``syn/orfs/vtx_config.mk`` lays out a build with 4 of the 18 track links and every other size unchanged.
 
 The cell totals that are judged come from the flattened synthesis, which optimizes across unit boundaries as the layout flow does. The run that keeps unit boundaries gives the per-unit split and the timing. Its timing uses an ideal clock and no wire load, and leaves out the unbuffered reset net.
 
@@ -165,23 +170,21 @@ The correlator's accuracy figure depends on the logistic table that software pro
 
 Correlator:
 
-* The layout misses its criteria after two attempts. The first ran the reduced fu_top of ``syn/orfs/config.mk`` and was stopped at macro placement, because its 99,390 cells are past what routes in the time and memory here. The second lays out the units one by one at full size. fu_csr passes every criterion (see the results). fu_out was stopped in detailed routing when its run was ended, and fu_pv, fu_esum, fu_in, fu_sort and fu_link were not run, so their routing, router DRC and two-corner slack are not shown. fu_puppi has no layout, and the paths between units are timed only by ``make synth``, before layout.
-* ``make gate`` fails. It runs on the layout flow's synthesized netlist of the reduced fu_top, because fu_top has no layout at any size. Simulated in Verilator with the platform's cell models, that netlist differs from the model in back_to_back_full from the first event on (0 of 48 events, headers with wrong event IDs), while every one of its 2,251 APB transfers matches. The RTL with the same RAM macro models at the same size passes the test, 48 of 48 events. The cause, Verilator with the cell models or a synthesis mismatch, is not found, so until it is, a netlist that corrupts data cannot be ruled out and the correlator is not released.
-* The reset check from X in Icarus, run on the same netlist with the commands of ``dv/gate/run_gate.sh`` because the target stops at the failing test, passes: every control output is known in all 208 cycles from reset, a CONFIG_ID read completes with the right value, and the check fails with each of the five control outputs forced to X.
-* The top-level suite runs at full size only. At the reduced size it runs in ``make gate``, on one test, and no CI target runs the reduced build.
-* The synthesis timing is before layout. With wires, clock tree and reset buffering the +387.6 ps slack will shrink. The worst path runs from the APB address through the write decode to apb_pslverr, which stays combinational because writes complete with no wait state.
-* fu_puppi takes 55,081 cells with unit boundaries kept, above the plan's share of about 45,000. The total meets the target only in the flattened run.
-* Formal proofs cover fu_out framing, order and drops, fu_csr bank rules, one fu_in frame tracker, the sorter block at small key widths, the cluster track sums of fu_esum_accumulate, the fu_link minimum tree and the muon arbitration at 4 tracks. The order and drop proofs are bounded at 70 and 120 cycles, so they see at most two events. There are no proofs of fu_pv or fu_puppi, nor of the filter in fu_esum that turns link results into updates.
+* The layout misses its criteria after two attempts. The first ran the reduced fu_top of ``syn/orfs/config.mk`` and was stopped at macro placement, because its 99,390 cells are past what routes in the time and memory here. The second lays out the units one by one at full size. fu_out, fu_pv and fu_esum pass every criterion (see the results). fu_csr passed before its APB response moved to flip-flops (15,324 nets routed, 0 DRC, setup +298.6 ps WC and +763.8 ps BC, hold +58.1 ps WC and +38.5 ps BC), and its layout with the current RTL is not finished. fu_link was stopped in detailed routing to free the machine for the last CI run, fu_in was still routing when this landed, and fu_sort was not run, so their routing, router DRC and two-corner slack are not shown. fu_puppi has no layout, and the paths between units are timed only by ``make synth``, before layout. ``make pnr`` has not been run to its end in one invocation.
+* ``make gate`` simulates the netlist in Verilator with the project's models of the sequential cells, ``dv/gate/fu_gate_cells.v``. With the platform's models the netlist fails from its first event, because the platform's table primitive of the asynchronous set and reset flip-flop gives wrong values in Verilator when one flip-flop feeds another. The project's models are checked against the platform's in Icarus on chains of every cell, not on the netlist itself. The netlist is the layout flow's synthesis of the reduced fu_top, not a routed netlist, because fu_top has no layout, and the Verilator run takes about 45 minutes, most of it the C++ build.
+* The synthesis timing is before layout. With wires, clock tree and reset buffering the +670.2 ps slack will shrink. The worst path runs from apb_paddr through the address decode into a fu_csr flip-flop. Every APB output leaves a flip-flop, so no path runs from an APB input to an APB output.
+* fu_puppi takes 54,962 cells with unit boundaries kept, above the plan's share of about 45,000. The total meets the target only in the flattened run.
+* Formal proofs cover fu_out framing, order, drops and candidate words, fu_csr bank rules, one fu_in frame tracker, the sorter block at small key widths, the fu_esum track sums and the filter that feeds them, the vertex choice and primary test of fu_pv, the fu_link minimum tree and the muon arbitration at 4 tracks. The order proof is unbounded, with candidate words at 2 candidates and without them at 32. The drop proof fu_out_drop stays bounded at 120 cycles, and the unbounded order harness has no cover run of its own. There is no proof of fu_puppi. The esum filter and accumulate proofs are joined by argument, each proving the other's assumptions, not in one run.
 * A logistic table steeper than about 20 index steps at LOGISTIC_SHIFT 2 misses the accuracy target in the model comparison (98.7% at 16 steps). Software should spread the steep part of the table over at least that many entries.
+* At the reduced size an event holds at most 10 clusters and 18 candidates, so ``make test-reduced`` never reaches neutral truncation, candidate truncation or the forward reference limit, and the throughput, accuracy and coverage runs are at full size only. The reduced sizes are written twice, in the Makefile's REDUCED and in ``syn/orfs/config.mk``, which ``make gate`` reads, and nothing checks that they agree.
 * The reduced build keeps the full schedule. Some limits stay fixed there (32 kept neutrals, 30 forward references, EM cluster numbers from 20), and PAIR_UNITS below 16 moves puppi_done earlier.
 
 Vertex finder:
 
-* The cell target is missed after two attempts. The first synthesis gave 70,918 cells and 10,119 flip-flops flattened. The second, with the RAM wrapper's read-data hold left out of the histogram banks (READ_HOLD 0), gives 61,283 cells and 7,923 flip-flops, against 45,000 and 10,000. The 18 partial histograms take 37,089 cells, about 2,060 each for the read-modify-write datapath, forwarding, touched bits and bank multiplexers of one link, and fu_vtx_in takes 11,661 with its 18 input pipelines and frame trackers. Meeting the target needs a smaller histogram datapath per link or fewer read-modify-write paths, which is a change of the architecture.
+* The cell target is missed after two attempts. The first synthesis gave 70,918 cells and 10,119 flip-flops flattened. The second, with the RAM wrapper's read-data hold left out of the histogram banks (READ_HOLD 0), gives 61,283 cells and 7,923 flip-flops, against 45,000 and 10,000, and 61,520 cells after the APB responses moved to flip-flops. The 18 partial histograms take 37,089 cells, about 2,060 each for the read-modify-write datapath, forwarding, touched bits and bank multiplexers of one link, and fu_vtx_in takes 11,661 with its 18 input pipelines and frame trackers. Meeting the target needs a smaller histogram datapath per link or fewer read-modify-write paths, which is a change of the architecture.
 * The layout of the reduced vertex finder (4 track links, 23,148 cells and 8 macros in the flow's synthesis) has not completed. The first attempt was stopped by the out-of-memory killer in detailed routing at 9.1 GB while other runs filled the machine. The second was in detailed routing with 771 violations left when this landed. Before routing its worst setup slack was +449 ps with no negative slack. Its routing, router DRC and two-corner slack are not shown, the full size has no layout, and ``make vtx-pnr`` has not been run to the end through ``syn/orfs/run_pnr.sh``.
-* The throughput run checks 10,000 events as 40 runs of 250 back-to-back events, each from reset, so 40 of its closes follow a reset rather than a close.
+* The throughput stream has no input errors, discarded events, second reset, register reads or ENABLE changes. Those run only in the shorter top-level tests. Its event drawing repeats the steps of the accuracy run's generator in array form, so a change of one must be made in the other.
 * The accuracy target is loose for this arithmetic. The largest difference from the float model is 0.507 LSB, so the 1 LSB target only catches gross faults, and exactness rests on the bit-exact checks of the suite, the accuracy run and the throughput run.
-* Line coverage counts only statements, and most of the RTL is continuous assignments, which Verilator does not count, so the 100% says less than it seems. Coverage excludes four constant functions used only in localparam values and nine default arms of the generated reciprocal table, with their reasons in dv/vtx/coverage/exclusions.txt.
+* Line coverage counts only statements, and most of the RTL is continuous assignments, which Verilator does not count, so the 100% says less than it seems. Coverage excludes nine default arms of the generated reciprocal table, with their reasons in dv/vtx/coverage/exclusions.txt. The constant phase function of ``rtl/include/fu_vtx_phase.vh`` runs only at elaboration and is not counted, like every include file.
 * Mutant v20 (the reset value of the merge read bank) is waived, argued from the RTL and not proved, because an eqy partition starts from any register state.
 * Formal proofs cover the read-modify-write forwarding of one fu_vtx_hist and the bank ownership of fu_vtx_in, two or five fu_vtx_hist and fu_vtx_merge. The merge adder trees, the peak search, the centroid, the output framing and the staging and commit rules of fu_vtx_csr are checked in simulation only. The RAM macro path is proved only through the flop build of the wrapper.
-* The APB write response of fu_vtx_csr (apb_pready and the write-refusal part of apb_pslverr) is combinational from the APB inputs, so the SDC's port delays must budget a path from input to output.
