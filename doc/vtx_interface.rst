@@ -84,7 +84,7 @@ Bits   Field      Notes
 Input contract
 --------------
 
-A source that keeps the rules below gets every event processed. The block checks each rule, and section 7 gives what it does when one is broken.
+A source that keeps the rules below gets every event processed. The block checks each rule, and section 9 gives what it does when one is broken.
 
 * Every link sends one frame per event, with the same event ID on all links.
 * No link starts the frame of event k+1 before every link has ended its frame of event k.
@@ -105,7 +105,7 @@ Each link keeps at most one frame, which is either open (its header has arrived 
 * An object word in an open frame belongs to it. A word with ``tlast`` makes the frame pending.
 * An object word on a link with no frame, or with a pending frame, is discarded without a flag.
 
-Replaced frames and lost ``tlast`` are framing errors (section 7). After reset, and after ENABLE is set, every link holds no frame and waits for its next header.
+Replaced frames and lost ``tlast`` are framing errors (section 9). After reset, and after ENABLE is set, every link holds no frame and waits for its next header.
 
 Older pending frames
 --------------------
@@ -176,7 +176,7 @@ The z0 of a valid vertex is the weighted centre of the bins of its window. In re
 * S = S(p), and M = 0 x h(p) + 1 x h(p + 1) + ... + (W - 1) x h(p + W - 1).
 * e = msb(S), the index of the highest set bit of S.
 * n = S << (8 - e) when e <= 8, else S >> (e - 8), so 256 <= n <= 511. The table index is i = n - 256.
-* R = RECIPROCAL[i] = floor(2^24 / (2i + 513) + 0.5), the table of section 5.4.
+* R = RECIPROCAL[i] = floor(2^24 / (2i + 513) + 0.5), the table of section 5.5.
 * F = (M x R) >> (e + 10), close to 4M/S in units of 1/8 z0 LSB.
 * z8 = 32p - 4084 + F, the centre in units of 1/8 z0 LSB.
 * z = (z8 + 4) >> 3 in arithmetic (floor) shift, then clamped to -511 to 511.
@@ -227,7 +227,7 @@ Bits   Field       Meaning
 62     reserved    Zero
 61:43  sum1        Window sum S of vertex 1
 42:24  sum0        Window sum S of vertex 0
-23:18  flags       Event error flags (section 7)
+23:18  flags       Event error flags (section 9)
 17:16  mode        OUTPUT_MODE of this output link
 15:0   event_id    Event ID
 ====== =========== ==================================================
@@ -272,7 +272,7 @@ Address Name               Type Reset   Fields
 ======= ================== ==== ======= ========================================================
 0x000   CONTROL            RW   0       0 ENABLE, 1 COMMIT (write 1 requests a commit, reads as COMMIT_PENDING)
 0x004   STATUS             RO   0x6     0 COMMIT_PENDING, 1 EMPTY, 2 IDLE, 3 FILL_BANK
-0x008   STICKY             W1C  0       5:0 sticky error bits (section 7)
+0x008   STICKY             W1C  0       5:0 sticky error bits (section 9)
 0x00C   IRQ_ENABLE         RW   0       5:0 interrupt enables, one per sticky bit
 0x010   EVENT_COUNT        RO   0       Events emitted, wrapping at 2^32
 0x014   DISCARD_COUNT      RO   0       Closes discarded for spacing, wrapping at 2^32
@@ -293,7 +293,7 @@ Address Name               Type Reset   Fields
 0x090   ACTIVE_OUTPUT_MODE RO   0       Active copy of OUTPUT_MODE
 ======= ================== ==== ======= ========================================================
 
-A write to WINDOW whose value in bits 2:0 is 0 or above 4, with byte 0 strobed, returns PSLVERR and changes nothing. STATUS.FILL_BANK shows the histogram bank that the arriving frames fill. It flips at every accept edge and is given for debug. EMPTY is high when no event is in flight, and IDLE as defined in section 5.1. ``irq`` is high while any STICKY bit with its IRQ_ENABLE bit set is high.
+A write to WINDOW whose value in bits 2:0 is 0 or above 4, with byte 0 strobed, returns PSLVERR and changes nothing. STATUS.FILL_BANK shows the histogram bank that the arriving frames fill. It flips at every accept edge and is given for debug. EMPTY is high when no event is in flight, and IDLE as defined in section 6.1. ``irq`` is high while any STICKY bit with its IRQ_ENABLE bit set is high.
 
 Control
 -------
@@ -327,7 +327,7 @@ The flags of an accepted event are formed as follows.
 * CAPACITY and RANGE are set when any frame of the event had such a word.
 * FRAMING is set when a frame was discarded as a framing error with an edge after the previous accept edge and at or before this event's accept edge. The first accepted event after reset counts from reset.
 * DISCARD is set when a close was discarded for spacing after the previous accepted close and before this one.
-* HIST_SATURATE and NO_VERTEX are set as in section 4.
+* HIST_SATURATE and NO_VERTEX are set as in section 5.
 
 Sticky bits and counters
 ------------------------
