@@ -154,6 +154,8 @@ Vertex finder:
 | Cells with unit boundaries kept | 68,989 (18 x fu_vtx_hist 37,089, fu_vtx_in 11,661, fu_vtx_peak 8,052, fu_vtx_merge 6,184, fu_vtx_centroid 3,894) | not judged | vtx-synth |
 | Worst setup slack at 425 MHz, slow corner, before layout | +384.1 ps | 0 or more | vtx-synth |
 | RAM macros | 36 fakeregfile_64x64 | | vtx-synth |
+| Layout of the reduced build (4 of 18 track links), 27,209 cells after layout and 8 macros | all 26,229 signal nets routed, 0 router DRC violations | every net routed, no violation | vtx-pnr |
+| Slack of that layout at 425 MHz, slow (WC) and fast (BC) corners | setup +495.0 ps WC and +881.5 ps BC, hold +50.0 ps WC and +7.5 ps BC | 0 or more | vtx-pnr |
 | Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 811 lines, 100.0% of 446 branch arms, all 53 cover points hit | 90% | vtx-coverage |
 | Formal proofs and covers | 5 of 5 pass: read-modify-write forwarding by induction, bank ownership unbounded at 2 and 5 links, 2 cover runs | | vtx-formal |
 | Mutants | 29 killed, 1 waived with its reason (v20), 0 not run | every mutant killed or proved equivalent, at most two waived | vtx-mutants |
@@ -182,7 +184,7 @@ Correlator:
 Vertex finder:
 
 * The cell target is missed after two attempts. The first synthesis gave 70,918 cells and 10,119 flip-flops flattened. The second, with the RAM wrapper's read-data hold left out of the histogram banks (READ_HOLD 0), gives 61,283 cells and 7,923 flip-flops, against 45,000 and 10,000, and 61,520 cells after the APB responses moved to flip-flops. The 18 partial histograms take 37,089 cells, about 2,060 each for the read-modify-write datapath, forwarding, touched bits and bank multiplexers of one link, and fu_vtx_in takes 11,661 with its 18 input pipelines and frame trackers. Meeting the target needs a smaller histogram datapath per link or fewer read-modify-write paths, which is a change of the architecture.
-* The layout of the reduced vertex finder (4 track links, 23,148 cells and 8 macros in the flow's synthesis) has not completed. The first attempt was stopped by the out-of-memory killer in detailed routing at 9.1 GB while other runs filled the machine. The second was in detailed routing with 771 violations left when this landed. Before routing its worst setup slack was +449 ps with no negative slack. Its routing, router DRC and two-corner slack are not shown, the full size has no layout, and ``make vtx-pnr`` has not been run to the end through ``syn/orfs/run_pnr.sh``.
+* The layout passes at the reduced size of 4 track links only, and the full size has no layout. It was run on the RTL before the APB responses of fu_vtx_csr moved to flip-flops, a change of that unit alone that the layout has not seen. It took 10,237 s with 4 threads and 9.2 GB at most, 7,061 s of it in detailed routing, and it ran without the 20 ps hold margin that ``syn/orfs/vtx_config.mk`` now sets.
 * The throughput stream has no input errors, discarded events, second reset, register reads or ENABLE changes. Those run only in the shorter top-level tests. Its event drawing repeats the steps of the accuracy run's generator in array form, so a change of one must be made in the other.
 * The accuracy target is loose for this arithmetic. The largest difference from the float model is 0.507 LSB, so the 1 LSB target only catches gross faults, and exactness rests on the bit-exact checks of the suite, the accuracy run and the throughput run.
 * Line coverage counts only statements, and most of the RTL is continuous assignments, which Verilator does not count, so the 100% says less than it seems. Coverage excludes nine default arms of the generated reciprocal table, with their reasons in dv/vtx/coverage/exclusions.txt. The constant phase function of ``rtl/include/fu_vtx_phase.vh`` runs only at elaboration and is not counted, like every include file.
