@@ -4,7 +4,7 @@ Fusilier-PF is a set of fixed-latency trigger blocks for a collider trigger ASIC
 
 | Block | Top level | Status |
 |---|---|---|
-| Particle-flow and PUPPI correlator | fu_top | Release 1.0, except the layout check of ``make pnr``, which passes for fu_out, fu_pv and fu_esum only (see the known issues) |
+| Particle-flow and PUPPI correlator | fu_top | Release 1.0, except the layout check of ``make pnr``, which passes for fu_in, fu_esum, fu_pv and fu_out only (see the known issues) |
 | Vertex finder | fu_vtx_top | Complete, with the misses of the known-issues list |
 
 The correlator works on one detector region. It takes tracks, hadronic clusters, EM clusters, muons and a vertex word on five valid-only AXI4-Stream links, and emits up to 32 PUPPI-weighted candidates per event, sorted by pT, on one AXI4-Stream output. It accepts an event every 63 cycles at 425 MHz and emits each one 296 cycles after its last input word.
@@ -131,8 +131,8 @@ Correlator:
 | Worst setup slack at 425 MHz, slow corner, before layout | +670.2 ps, from apb_paddr into a fu_csr flip-flop | 0 or more | synth |
 | RAM macros | 23 fakeregfile_128x64, 7 fakeregfile_64x64, 3 fakeregfile_32x46 | | synth |
 | Cells of the reduced fu_top in the layout flow's synthesis, macros excluded | 99,746, of which 11,035 flip-flops, and 32 macros | not judged | pnr |
-| Layouts of single units at full size, with HOLD_SLACK_MARGIN 20 ps | fu_out 2,834 cells and 1 macro, fu_pv 3,368 cells and 2 macros, fu_esum 8,752 cells and 4 macros, each with every signal net routed (3,881, 4,430 and 9,441 nets) and 0 router DRC violations | every net routed, no violation | pnr |
-| Slack of those layouts at 425 MHz, slow (WC) and fast (BC) corners | fu_out setup +865.5 ps WC and +1,039.1 ps BC, hold +21.6 ps WC and +15.0 ps BC. fu_pv setup +1,133.6 ps WC and +1,400.0 ps BC, hold +11.2 ps WC and +1.9 ps BC. fu_esum setup +679.8 ps WC and +1,290.6 ps BC, hold +41.8 ps WC and +15.5 ps BC | 0 or more | pnr |
+| Layouts of single units at full size, cells after layout | fu_in 12,728 cells and 3 macros, fu_esum 8,752 and 4, fu_pv 3,368 and 2, fu_out 2,834 and 1, each with every signal net routed (13,551, 9,441, 4,430 and 3,881 nets) and 0 router DRC violations | every net routed, no violation | pnr |
+| Slack of those layouts at 425 MHz, slow (WC) and fast (BC) corners | fu_in setup +799.1 ps WC and +1,300.4 ps BC, hold +52.6 ps WC and +13.5 ps BC. fu_out setup +865.5 ps WC and +1,039.1 ps BC, hold +21.6 ps WC and +15.0 ps BC. fu_pv setup +1,133.6 ps WC and +1,400.0 ps BC, hold +11.2 ps WC and +1.9 ps BC. fu_esum setup +679.8 ps WC and +1,290.6 ps BC, hold +41.8 ps WC and +15.5 ps BC | 0 or more | pnr |
 | Top-level tests at the reduced size, bit-exact with the model | 63 of 63 | every test | test-reduced |
 | Sequential cell models of the gate run against the platform's models in Icarus | equal in all 1,919,847 known values of 40,000 samples | every value equal | gate |
 | Synthesized netlist of the reduced fu_top (layout flow's synthesis) in back_to_back_full, Verilator | 48 of 48 events bit-exact with the model | one top-level test passes | gate |
@@ -172,7 +172,7 @@ The correlator's accuracy figure depends on the logistic table that software pro
 
 Correlator:
 
-* The layout misses its criteria after two attempts. The first ran the reduced fu_top of ``syn/orfs/config.mk`` and was stopped at macro placement, because its 99,390 cells are past what routes in the time and memory here. The second lays out the units one by one at full size. fu_out, fu_pv and fu_esum pass every criterion (see the results). fu_csr passed before its APB response moved to flip-flops (15,324 nets routed, 0 DRC, setup +298.6 ps WC and +763.8 ps BC, hold +58.1 ps WC and +38.5 ps BC), and its layout with the current RTL is not finished. fu_link was stopped in detailed routing to free the machine for the last CI run, fu_in was still routing when this landed, and fu_sort was not run, so their routing, router DRC and two-corner slack are not shown. fu_puppi has no layout, and the paths between units are timed only by ``make synth``, before layout. ``make pnr`` has not been run to its end in one invocation.
+* The layout misses its criteria after two attempts. The first ran the reduced fu_top of ``syn/orfs/config.mk`` and was stopped at macro placement, because its 99,390 cells are past what routes in the time and memory here. The second lays out the units one by one at full size. fu_in, fu_esum, fu_pv and fu_out pass every criterion (see the results), fu_in and fu_out with the hold margin of 20 ps and fu_esum and fu_pv without it. fu_csr passed before its APB response moved to flip-flops (15,324 nets routed, 0 DRC, setup +298.6 ps WC and +763.8 ps BC, hold +58.1 ps WC and +38.5 ps BC), and its layout with the current RTL is not finished. fu_link was stopped in detailed routing to free the machine for the last CI run, and fu_sort was not run, so their routing, router DRC and two-corner slack are not shown. fu_puppi has no layout, and the paths between units are timed only by ``make synth``, before layout. ``make pnr`` has not been run to its end in one invocation.
 * ``make gate`` simulates the netlist in Verilator with the project's models of the sequential cells, ``dv/gate/fu_gate_cells.v``. With the platform's models the netlist fails from its first event, because the platform's table primitive of the asynchronous set and reset flip-flop gives wrong values in Verilator when one flip-flop feeds another. The project's models are checked against the platform's in Icarus on chains of every cell, not on the netlist itself. The netlist is the layout flow's synthesis of the reduced fu_top, not a routed netlist, because fu_top has no layout, and the Verilator run takes about 45 minutes, most of it the C++ build.
 * The synthesis timing is before layout. With wires, clock tree and reset buffering the +670.2 ps slack will shrink. The worst path runs from apb_paddr through the address decode into a fu_csr flip-flop. Every APB output leaves a flip-flop, so no path runs from an APB input to an APB output.
 * fu_puppi takes 54,962 cells with unit boundaries kept, above the plan's share of about 45,000. The total meets the target only in the flattened run.
