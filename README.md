@@ -172,7 +172,7 @@ The correlator's accuracy figure depends on the logistic table that software pro
 
 Correlator:
 
-* The layout misses its criteria after two attempts. The first ran the reduced fu_top of ``syn/orfs/config.mk`` and was stopped at macro placement, because its 99,390 cells are past what routes in the time and memory here. The second lays out the units one by one at full size. fu_in, fu_esum, fu_pv and fu_out pass every criterion (see the results), fu_in and fu_out with the hold margin of 20 ps and fu_esum and fu_pv without it. fu_csr passed before its APB response moved to flip-flops (15,324 nets routed, 0 DRC, setup +298.6 ps WC and +763.8 ps BC, hold +58.1 ps WC and +38.5 ps BC), and its layout with the current RTL is not finished. fu_link was stopped in detailed routing to free the machine for the last CI run, and fu_sort was not run, so their routing, router DRC and two-corner slack are not shown. fu_puppi has no layout, and the paths between units are timed only by ``make synth``, before layout. ``make pnr`` has not been run to its end in one invocation.
+* The layout misses its criteria after two attempts. The first ran the reduced fu_top of ``syn/orfs/config.mk`` and was stopped at macro placement, because its 99,390 cells are past what routes in the time and memory here. The second lays out the units one by one at full size. fu_in, fu_esum, fu_pv and fu_out pass every criterion (see the results), all but fu_pv with the hold margin of 20 ps. fu_csr passed before its APB response moved to flip-flops (15,324 nets routed, 0 DRC, setup +298.6 ps WC and +763.8 ps BC, hold +58.1 ps WC and +38.5 ps BC), and its layout with the current RTL is not finished. fu_link was stopped in detailed routing to free the machine for the last CI run, and fu_sort was not run, so their routing, router DRC and two-corner slack are not shown. fu_puppi has no layout, and the paths between units are timed only by ``make synth``, before layout. ``make pnr`` has not been run to its end in one invocation.
 * ``make gate`` simulates the netlist in Verilator with the project's models of the sequential cells, ``dv/gate/fu_gate_cells.v``. With the platform's models the netlist fails from its first event, because the platform's table primitive of the asynchronous set and reset flip-flop gives wrong values in Verilator when one flip-flop feeds another. The project's models are checked against the platform's in Icarus on chains of every cell, not on the netlist itself. The netlist is the layout flow's synthesis of the reduced fu_top, not a routed netlist, because fu_top has no layout, and the Verilator run takes about 45 minutes, most of it the C++ build.
 * The synthesis timing is before layout. With wires, clock tree and reset buffering the +670.2 ps slack will shrink. The worst path runs from apb_paddr through the address decode into a fu_csr flip-flop. Every APB output leaves a flip-flop, so no path runs from an APB input to an APB output.
 * fu_puppi takes 54,962 cells with unit boundaries kept, above the plan's share of about 45,000. The total meets the target only in the flattened run.
