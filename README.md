@@ -160,7 +160,7 @@ Vertex finder:
 | Formal proofs and covers | 5 of 5 pass: read-modify-write forwarding by induction, bank ownership unbounded at 2 and 5 links, 2 cover runs | | vtx-formal |
 | Mutants | 29 killed, 1 waived with its reason (v20), 0 not run | every mutant killed or proved equivalent, at most two waived | vtx-mutants |
 
-``make check`` took 2,189 s on 8 cores in the run before landing, with a layout running beside it. In that run the vertex finder's mutants took 982 s, its throughput run 233 s and its accuracy run 71 s, each with 4 jobs, and the correlator's proofs took 433 s of wall time and its mutants about 17 minutes with 4 jobs.
+``make check`` took 1,978 s on 8 cores in the run before landing (``.ci/run`` on a clean clone, exit 0), with a unit layout running beside it. In that run the vertex finder's mutants took 668 s with 4 jobs, the vertex finder's proofs 61 s and the correlator's 162 s of wall time with up to 4 proofs at a time. The correlator's part now includes the reduced-size suite.
 
 The correlator's full size is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here. The reduced build of ``syn/orfs/config.mk`` (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) still synthesizes to 99,778 cells with 32 macros in the layout flow, because the 16 PUPPI pair units, the 20 link lanes and the sorter do not shrink with the object counts, and PAIR_UNITS below 16 breaks the fixed schedule. ``make pnr`` therefore runs the layout flow's synthesis of the reduced fu_top, which gives the netlist for ``make gate``, and lays out the units one by one at full size from the same ``config.mk`` and SDC (``syn/fu_constraints.sdc``, shared with the vertex finder), with ``FU_PNR_UNIT`` naming the unit. Hold is repaired to a margin of 20 ps (HOLD_SLACK_MARGIN), because without it the routed fu_out ended at -0.03 ps of hold slack at the slow corner. A unit's ``rst_n`` is its synchronized reset and is timed like any other input. fu_puppi, with 54,962 cells alone, is past the limit and has no layout. The vertex finder is past 40,000 cells too, so ``syn/orfs/vtx_config.mk`` lays out a build with 4 of the 18 track links and every other size unchanged.
 
