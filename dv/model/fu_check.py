@@ -226,7 +226,6 @@ class Checker(LogChecker):
         if expect.observe is not None:
             expect.observe(data)
 
-
     def event_lines(self):
         lines = []
         passed = 0
