@@ -19,6 +19,18 @@ localparam PV_DONE_OFFSET      = 72;
 localparam ESUM_DONE_OFFSET    = 116;
 localparam PUPPI_START_OFFSET  = 172;
 localparam PUPPI_SECOND_BLOCK  = 30;
-localparam PUPPI_DONE_OFFSET   = 217;
 localparam SORT_START_OFFSET   = 240;
 localparam OUT_LAST_OFFSET     = LATENCY - CLOSE_OFFSET;
+
+// -----------------------------------------------------------------------------
+// Offsets that depend on the build
+// -----------------------------------------------------------------------------
+// The last neutral key leaves with the last pair unit of the second block, so
+// puppi_done moves with PAIR_UNITS. It is 217 at the full size.
+function integer puppi_done_offset;
+  input integer pair_units;
+  begin
+    puppi_done_offset = PUPPI_START_OFFSET + PUPPI_SECOND_BLOCK + pair_units - 1;
+  end
+endfunction
+
