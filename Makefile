@@ -17,7 +17,7 @@ HALF_JOBS  := $(shell cores=$$(nproc); echo $$(( cores > 1 ? cores / 2 : 1 )))
 .PHONY: all check check-correlator check-vtx clean
 .PHONY: lint lint-correlator lint-verilator lint-slang elab elab-correlator test test-correlator test-model
 .PHONY: test-unit test-top test-reduced accuracy accuracy-model throughput coverage coverage-correlator formal
-.PHONY: formal-correlator mutants mutants-correlator synth pnr gate
+.PHONY: formal-correlator mutants mutants-correlator synth pnr pnr-units gate
 .PHONY: vtx-lint vtx-elab vtx-test vtx-test-model vtx-test-unit vtx-test-top vtx-two-modes vtx-accuracy
 .PHONY: vtx-accuracy-model vtx-throughput vtx-coverage vtx-formal vtx-mutants vtx-synth vtx-pnr
 
@@ -118,13 +118,14 @@ synth:
 	bash syn/synth.sh $(BUILD)/synth/hierarchical
 	FU_SYNTH_FLATTEN=1 bash syn/synth.sh $(BUILD)/synth/flat
 
-# The reduced fu_top is synthesized by the layout flow for its cell count and
-# the gate netlist. The units are laid out one by one at full size.
+# The reduced fu_top of syn/reduced.mk is laid out whole. The units can also
+# be laid out one by one at full size.
 pnr:
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
-	  WORK_HOME=$(abspath $(BUILD))/pnr synth
+	bash syn/orfs/run_pnr.sh $(BUILD)/pnr
+
+pnr-units:
 	status=0; for unit in $(PNR_UNITS); do \
-	  FU_PNR_UNIT=$$unit bash syn/orfs/run_pnr.sh $(BUILD)/pnr || status=1; \
+	  FU_PNR_UNIT=$$unit bash syn/orfs/run_pnr.sh $(BUILD)/pnr_units || status=1; \
 	done; exit $$status
 
 gate:

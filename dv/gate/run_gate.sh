@@ -5,10 +5,9 @@
 # =============================================================================
 #
 # Usage: dv/gate/run_gate.sh [build folder]
-# The netlist is the final netlist of a layout of the reduced fu_top where one
-# exists, and otherwise the netlist of the layout flow's synthesis of it, both
-# from make pnr. FU_GATE_NETLIST names another netlist of the same build,
-# FU_GATE_TEST the top-level test.
+# The netlist is the routed netlist of the reduced fu_top from make pnr, with
+# the flow's buffers and hold cells. FU_GATE_NETLIST names another netlist of
+# the same build, FU_GATE_TEST the top-level test.
 set -u -o pipefail
 
 repository=$(cd "$(dirname "$0")/../.." && pwd)
@@ -19,9 +18,6 @@ build=$(cd "$build" && pwd)
 work=$build/gate
 results=$build/pnr/results/asap7/fusilier_pf/base
 netlist=${FU_GATE_NETLIST:-$results/6_final.v}
-if [ -z "${FU_GATE_NETLIST:-}" ] && [ ! -f "$netlist" ]; then
-  netlist=$results/1_2_yosys.v
-fi
 test_name=${FU_GATE_TEST:-back_to_back_full}
 
 fail() {

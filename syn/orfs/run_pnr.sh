@@ -60,6 +60,16 @@ for file in "$drc_report" "$route_log" "$corner_report" "$finish_report"; do
   [ -f "$file" ] || fail "missing report $file"
 done
 
+# Cells of the flow's synthesis, macros excluded, from the top's statistics
+synth_report=$reports/synth_stat.txt
+[ -f "$synth_report" ] || fail "missing report $synth_report"
+read -r synth_cells synth_macros synth_flops < <(awk '
+  $3 == "cells" && NF == 3 && cells == "" { cells = $1; next }
+  cells != "" && NF == 3 && $3 ~ /^fake(ram|regfile)/ { macros += $1; next }
+  cells != "" && NF == 3 && $3 ~ /^DFF/ { flops += $1; next }
+  END { if (cells != "") printf "%d %d %d\n", cells - macros, macros, flops }' "$synth_report")
+[ -n "${synth_cells:-}" ] || fail "no cell count in $synth_report"
+
 drc_count=$(grep -c '^violation type:' "$drc_report" || true)
 logged_drc=$(sed -n 's/.*Number of violations = \([0-9]*\)\.*$/\1/p' "$route_log" | tail -n 1)
 [ -n "$logged_drc" ] || fail "no violation count in $route_log"
@@ -113,5 +123,7 @@ summary=$(awk -v drc="$drc_count" -v flow_ws="$flow_setup_ws" -v corners="WC BC"
     print "pnr: " result
   }' "$corner_report")
 
+summary=$(printf '%-28s %d, of which %d flip-flops, and %d macros\n%s' "synthesized cells" \
+  "$synth_cells" "$synth_flops" "$synth_macros" "$summary")
 echo "$summary" | tee "$reports/pnr_summary.txt"
 [ "$(echo "$summary" | tail -n 1)" = "pnr: PASS" ]
