@@ -5,9 +5,10 @@
 `include "fu_defaults.vh"
 
 module fu_esum #(
-    parameter TRACKS   = `FU_TRACKS,
-    parameter HADRONIC = `FU_HADRONIC,
-    parameter EM       = `FU_EM
+    parameter TRACKS     = `FU_TRACKS,
+    parameter HADRONIC   = `FU_HADRONIC,
+    parameter EM         = `FU_EM,
+    parameter PAIR_UNITS = `FU_PAIR_UNITS
 ) (
     input wire clk,
     input wire rst_n,
@@ -65,7 +66,9 @@ module fu_esum #(
 
   localparam EM_BASE = 20;
   localparam NEUTRALS = HADRONIC + EM;
-  localparam NEUTRAL_KEEP_LIMIT = 32;
+  localparam NEUTRAL_KEEP_LIMIT = 2 * PAIR_UNITS;
+  localparam FORWARD_REFERENCE_LIMIT = 30;
+  localparam [CLUSTER_INDEX_WIDTH:0] NEUTRAL_KEEP_COUNT = NEUTRAL_KEEP_LIMIT[CLUSTER_INDEX_WIDTH:0];
   localparam PHASE_WIDTH = 7;
   localparam LIST_ADDRESS_WIDTH = CLUSTER_INDEX_WIDTH + 1;
   localparam THRESHOLD_WIDTH = CALIBRATED_WIDTH + 1;
@@ -515,7 +518,9 @@ module fu_esum #(
   wire [NEUTRALS-1:0] tracker_reference;
 
   fu_esum_tracker #(
-      .NEUTRALS(NEUTRALS)
+      .NEUTRALS       (NEUTRALS),
+      .KEEP_LIMIT     (NEUTRAL_KEEP_LIMIT),
+      .REFERENCE_LIMIT(FORWARD_REFERENCE_LIMIT)
   ) u_tracker (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -532,7 +537,7 @@ module fu_esum #(
   // ---------------------------------------------------------------------------
   // Event results
   // ---------------------------------------------------------------------------
-  wire truncated = (neutral_position > NEUTRAL_KEEP_LIMIT);
+  wire truncated = ({1'b0, neutral_position} > NEUTRAL_KEEP_COUNT);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

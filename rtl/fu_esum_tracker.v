@@ -5,7 +5,9 @@
 `include "fu_defaults.vh"
 
 module fu_esum_tracker #(
-    parameter NEUTRALS = `FU_HADRONIC + `FU_EM
+    parameter NEUTRALS        = `FU_HADRONIC + `FU_EM,
+    parameter KEEP_LIMIT      = 2 * `FU_PAIR_UNITS,
+    parameter REFERENCE_LIMIT = 30
 ) (
     input wire clk,
     input wire rst_n,
@@ -25,10 +27,14 @@ module fu_esum_tracker #(
   `include "fu_fields.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam DEPTH = 5;
-  localparam KEEP_LIMIT = 32;
-  localparam REFERENCE_LIMIT = 30;
-  localparam DROP_WIDTH = 3;
+  // References are drawn from the kept neutrals, so the reference list is the
+  // shorter of the two. The entries cover the most neutrals either list drops.
+  localparam LIST_LIMIT = (REFERENCE_LIMIT < KEEP_LIMIT) ? REFERENCE_LIMIT : KEEP_LIMIT;
+  localparam MOST_DROPS = (NEUTRALS > LIST_LIMIT) ? NEUTRALS - LIST_LIMIT : 0;
+  localparam DEPTH = (MOST_DROPS > 0) ? MOST_DROPS : 1;
+  localparam DROP_WIDTH = $clog2(DEPTH + 1);
+  localparam [CLUSTER_INDEX_WIDTH:0] KEEP_COUNT = KEEP_LIMIT[CLUSTER_INDEX_WIDTH:0];
+  localparam [CLUSTER_INDEX_WIDTH:0] LIST_COUNT = LIST_LIMIT[CLUSTER_INDEX_WIDTH:0];
 
   // ---------------------------------------------------------------------------
   // Entries, lowest rank first
@@ -98,8 +104,8 @@ module fu_esum_tracker #(
   // ---------------------------------------------------------------------------
   // Masks
   // ---------------------------------------------------------------------------
-  wire [CLUSTER_INDEX_WIDTH:0] keep_excess = {1'b0, tracker_count} - KEEP_LIMIT;
-  wire [CLUSTER_INDEX_WIDTH:0] reference_excess = {1'b0, tracker_count} - REFERENCE_LIMIT;
+  wire [CLUSTER_INDEX_WIDTH:0] keep_excess = {1'b0, tracker_count} - KEEP_COUNT;
+  wire [CLUSTER_INDEX_WIDTH:0] reference_excess = {1'b0, tracker_count} - LIST_COUNT;
   wire [DROP_WIDTH-1:0] keep_drops = keep_excess[CLUSTER_INDEX_WIDTH] ? {DROP_WIDTH{1'b0}}
                                                                       : keep_excess[DROP_WIDTH-1:0];
   wire [DROP_WIDTH-1:0] reference_drops = reference_excess[CLUSTER_INDEX_WIDTH]

@@ -66,9 +66,11 @@ module fu_puppi #(
   // the weight pipeline presents the key seven cycles after the sum capture.
   localparam PASS_CYCLES = PUPPI_SECOND_BLOCK;
   localparam PASS_SLOT_WIDTH = $clog2(PASS_CYCLES);
-  localparam UNIT_WIDTH = $clog2(PAIR_UNITS);
-  localparam NUMBER_WIDTH = TRACK_INDEX_WIDTH;
-  localparam RECORD_DEPTH = 1 << NUMBER_WIDTH;
+  localparam UNIT_WIDTH = (PAIR_UNITS > 2) ? $clog2(PAIR_UNITS) : 1;
+  localparam SLOTS = 2 * PAIR_UNITS;
+  localparam NUMBER_WIDTH = $clog2(SLOTS);
+  localparam RECORD_DEPTH = SLOTS;
+  localparam NEUTRAL_NUMBER_LIMIT = 1 << (INDEX_WIDTH - 1);
   localparam CHAIN_LATENCY = 4;
   localparam PAIR_LATENCY = 6;
   localparam DRAIN_LATENCY = 7;
@@ -136,6 +138,28 @@ module fu_puppi #(
   output wire [DESC_WIDTH-1:0] puppi_descriptor;
   output wire [PAYLOAD_WIDTH-1:0] puppi_neutral_payload_read_data;
   output wire [STATUS_WIDTH-1:0] puppi_status_set;
+
+  // ---------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------
+  generate
+    // The reference chain shifts from one unit into the next
+    if (PAIR_UNITS < 2) begin : g_error_pair_units
+      fu_puppi_error_pair_units_below_two u_error ();
+    end
+    // Key indices of neutrals run from 32 to 63
+    if (SLOTS > NEUTRAL_NUMBER_LIMIT) begin : g_error_slots
+      fu_puppi_error_kept_neutrals_exceed_key_indices u_error ();
+    end
+    // One reference enters the chain per cycle of a pass
+    if (TRACKS > PASS_CYCLES) begin : g_error_tracks
+      fu_puppi_error_tracks_exceed_pass u_error ();
+    end
+    // The all-ones position marks a track reference
+    if (NEUTRALS > NO_POSITION) begin : g_error_neutrals
+      fu_puppi_error_neutrals_exceed_positions u_error ();
+    end
+  endgenerate
 
   // Lowest set bit of a list mask, and the mask without it
   function automatic [CLUSTER_INDEX_WIDTH-1:0] lowest_position;
@@ -535,6 +559,15 @@ module fu_puppi #(
   // ---------------------------------------------------------------------------
   // Weights, keys and payloads
   // ---------------------------------------------------------------------------
+  // fu_out reads kept neutral numbers only, so address bits above them are zero
+  generate
+    if (NUMBER_WIDTH < TRACK_INDEX_WIDTH) begin : g_payload_address
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire payload_address_unused = |out_neutral_read_address[TRACK_INDEX_WIDTH-1:NUMBER_WIDTH];
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   fu_puppi_weight #(
       .PAIR_UNITS(PAIR_UNITS)
   ) u_weight (
@@ -551,7 +584,7 @@ module fu_puppi #(
       .weight_saturated_w1            (weight_saturated_w1),
       .record_read_data               (record_read_data),
       .out_neutral_read_enable        (out_neutral_read_enable),
-      .out_neutral_read_address       (out_neutral_read_address),
+      .out_neutral_read_address       (out_neutral_read_address[NUMBER_WIDTH-1:0]),
       .out_neutral_read_bank          (out_neutral_read_bank),
       .record_read_enable             (record_read_enable),
       .record_read_address            (record_read_address),

@@ -44,7 +44,7 @@ module fu_puppi_weight #(
   `include "fu_csr_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NUMBER_WIDTH = TRACK_INDEX_WIDTH;
+  localparam NUMBER_WIDTH = $clog2(2 * PAIR_UNITS);
   localparam NEUTRAL_FIELDS_WIDTH = NEUTRAL_RECORD_OVERLAP_BIT + 1;
   localparam RECORD_WIDTH = NEUTRAL_FIELDS_WIDTH + 1;
   localparam RECORD_PRESENT_BIT = NEUTRAL_FIELDS_WIDTH;
@@ -72,7 +72,7 @@ module fu_puppi_weight #(
   input wire weight_saturated_w1;
   input wire [RECORD_WIDTH-1:0] record_read_data;
   input wire out_neutral_read_enable;
-  input wire [TRACK_INDEX_WIDTH-1:0] out_neutral_read_address;
+  input wire [NUMBER_WIDTH-1:0] out_neutral_read_address;
   input wire out_neutral_read_bank;
   output wire record_read_enable;
   output wire [NUMBER_WIDTH-1:0] record_read_address;
@@ -284,7 +284,7 @@ module fu_puppi_weight #(
   always @(posedge clk) begin
     if (valid_w6) begin
       puppi_key_pt    <= weighted_pt_w6;
-      puppi_key_index <= NEUTRAL_INDEX_BASE | {1'b0, number_w6};
+      puppi_key_index <= NEUTRAL_INDEX_BASE | {{(INDEX_WIDTH - NUMBER_WIDTH) {1'b0}}, number_w6};
     end
     if (valid_w6 & last_w6) begin
       puppi_descriptor <= event_saturated_w6 ? (drain_descriptor | SATURATE_DESCRIPTOR)

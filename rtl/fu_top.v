@@ -269,9 +269,10 @@ module fu_top #(
   // Cluster energy sums and neutral list
   // ---------------------------------------------------------------------------
   fu_esum #(
-      .TRACKS  (TRACKS),
-      .HADRONIC(HADRONIC),
-      .EM      (EM)
+      .TRACKS    (TRACKS),
+      .HADRONIC  (HADRONIC),
+      .EM        (EM),
+      .PAIR_UNITS(PAIR_UNITS)
   ) u_esum (
       .clk                       (clk),
       .rst_n                     (rst_n_sync),

@@ -5,8 +5,9 @@
 `include "fu_defaults.vh"
 
 module fu_esum_checker #(
-    parameter HADRONIC = `FU_HADRONIC,
-    parameter EM       = `FU_EM
+    parameter HADRONIC   = `FU_HADRONIC,
+    parameter EM         = `FU_EM,
+    parameter PAIR_UNITS = `FU_PAIR_UNITS
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -44,8 +45,10 @@ module fu_esum_checker #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam NEUTRALS = HADRONIC + EM;
-  localparam KEEP_LIMIT = 32;
-  localparam REFERENCE_LIMIT = 30;
+  localparam KEEP_LIMIT = 2 * PAIR_UNITS;
+  localparam FORWARD_REFERENCE_LIMIT = 30;
+  localparam REFERENCE_LIMIT = (FORWARD_REFERENCE_LIMIT < KEEP_LIMIT) ? FORWARD_REFERENCE_LIMIT
+                                                                     : KEEP_LIMIT;
   localparam DONE_DELAY = ESUM_DONE_OFFSET - LINK_START_OFFSET;
 
   // ---------------------------------------------------------------------------
@@ -200,6 +203,7 @@ module fu_esum_checker #(
 endmodule
 
 bind fu_esum fu_esum_checker #(
-    .HADRONIC(HADRONIC),
-    .EM      (EM)
+    .HADRONIC  (HADRONIC),
+    .EM        (EM),
+    .PAIR_UNITS(PAIR_UNITS)
 ) u_checker (.*);

@@ -5,44 +5,46 @@
 `include "fu_defaults.vh"
 
 module fu_puppi_checker #(
-    parameter TRACKS     = `FU_TRACKS,
-    parameter NEUTRALS   = `FU_HADRONIC + `FU_EM,
-    parameter PAIR_UNITS = `FU_PAIR_UNITS
+    parameter TRACKS       = `FU_TRACKS,
+    parameter NEUTRALS     = `FU_HADRONIC + `FU_EM,
+    parameter PAIR_UNITS   = `FU_PAIR_UNITS,
+    // Width of a kept neutral number, as fu_puppi sizes it
+    parameter NUMBER_WIDTH = $clog2(2 * PAIR_UNITS)
 ) (
-    input wire                clk,
-    input wire                rst_n,
-    input wire                esum_done,
-    input wire [        70:0] esum_descriptor,
-    input wire [         5:0] esum_neutral_count,
-    input wire [NEUTRALS-1:0] esum_neutral_keep,
-    input wire [NEUTRALS-1:0] esum_neutral_reference,
-    input wire                pv_done,
-    input wire                puppi_neutral_read_enable,
-    input wire [         5:0] puppi_neutral_read_address,
-    input wire                puppi_forward_read_enable,
-    input wire [         5:0] puppi_forward_read_address,
-    input wire                puppi_reference_read_enable,
-    input wire [         4:0] puppi_reference_read_address,
-    input wire                puppi_logistic_read_enable,
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    esum_done,
+    input wire [            70:0] esum_descriptor,
+    input wire [             5:0] esum_neutral_count,
+    input wire [    NEUTRALS-1:0] esum_neutral_keep,
+    input wire [    NEUTRALS-1:0] esum_neutral_reference,
+    input wire                    pv_done,
+    input wire                    puppi_neutral_read_enable,
+    input wire [             5:0] puppi_neutral_read_address,
+    input wire                    puppi_forward_read_enable,
+    input wire [             5:0] puppi_forward_read_address,
+    input wire                    puppi_reference_read_enable,
+    input wire [             4:0] puppi_reference_read_address,
+    input wire                    puppi_logistic_read_enable,
     // Only the mode bits of the address are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [         9:0] puppi_logistic_read_address,
+    input wire [             9:0] puppi_logistic_read_address,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire                puppi_start,
-    input wire                puppi_key_strobe,
-    input wire                puppi_key_valid,
-    input wire [         5:0] puppi_key_index,
-    input wire                puppi_done,
-    input wire [        70:0] puppi_descriptor,
-    input wire [        10:0] puppi_status_set,
-    input wire                front_load,
-    input wire                front_active,
-    input wire                drain_load,
-    input wire                drain_active,
-    input wire                load_valid_r2,
-    input wire [         4:0] load_number_r2,
-    input wire                record_read_enable,
-    input wire [         4:0] record_read_address
+    input wire                    puppi_start,
+    input wire                    puppi_key_strobe,
+    input wire                    puppi_key_valid,
+    input wire [             5:0] puppi_key_index,
+    input wire                    puppi_done,
+    input wire [            70:0] puppi_descriptor,
+    input wire [            10:0] puppi_status_set,
+    input wire                    front_load,
+    input wire                    front_active,
+    input wire                    drain_load,
+    input wire                    drain_active,
+    input wire                    load_valid_r2,
+    input wire [NUMBER_WIDTH-1:0] load_number_r2,
+    input wire                    record_read_enable,
+    input wire [NUMBER_WIDTH-1:0] record_read_address
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -52,7 +54,8 @@ module fu_puppi_checker #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam START_DELAY = PUPPI_START_OFFSET - ESUM_DONE_OFFSET;
-  localparam DONE_DELAY = PUPPI_SECOND_BLOCK + PUPPI_START_OFFSET - ESUM_DONE_OFFSET + PAIR_UNITS - 1;
+  localparam PUPPI_DONE_OFFSET = puppi_done_offset(PAIR_UNITS);
+  localparam DONE_DELAY = PUPPI_DONE_OFFSET - ESUM_DONE_OFFSET;
   localparam SLOTS = 2 * PAIR_UNITS;
   localparam [5:0] FIRST_INDEX = 32;
   localparam SECOND_VALUE = 32 + PAIR_UNITS;
@@ -265,7 +268,8 @@ module fu_puppi_checker #(
 endmodule
 
 bind fu_puppi fu_puppi_checker #(
-    .TRACKS    (TRACKS),
-    .NEUTRALS  (NEUTRALS),
-    .PAIR_UNITS(PAIR_UNITS)
+    .TRACKS      (TRACKS),
+    .NEUTRALS    (NEUTRALS),
+    .PAIR_UNITS  (PAIR_UNITS),
+    .NUMBER_WIDTH(NUMBER_WIDTH)
 ) u_checker (.*);

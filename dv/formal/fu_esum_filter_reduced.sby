@@ -10,7 +10,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang --allow-use-before-declare -I . fu_ram_1r1w.v fu_esum_accumulate.v fu_esum_tracker.v fu_esum.v fu_formal_esum_filter.sv --top fu_formal_esum_filter -G TRACKS=8 -G HADRONIC=6 -G EM=4
+read_slang --allow-use-before-declare -I . fu_ram_1r1w.v fu_esum_accumulate.v fu_esum_tracker.v fu_esum.v fu_formal_esum_filter.sv --top fu_formal_esum_filter -G TRACKS=8 -G HADRONIC=6 -G EM=4 -G PAIR_UNITS=2
 prep -top fu_formal_esum_filter
 memory_map
 opt -fast

@@ -4,9 +4,10 @@
 // =============================================================================
 
 module fu_formal_esum_filter #(
-    parameter TRACKS   = 30,
-    parameter HADRONIC = 20,
-    parameter EM       = 15
+    parameter TRACKS     = 30,
+    parameter HADRONIC   = 20,
+    parameter EM         = 15,
+    parameter PAIR_UNITS = 16
 ) (
     input wire        clk,
     input wire        rst_n,
@@ -126,9 +127,10 @@ module fu_formal_esum_filter #(
   wire [        10:0] esum_status_set;
 
   fu_esum #(
-      .TRACKS  (TRACKS),
-      .HADRONIC(HADRONIC),
-      .EM      (EM)
+      .TRACKS    (TRACKS),
+      .HADRONIC  (HADRONIC),
+      .EM        (EM),
+      .PAIR_UNITS(PAIR_UNITS)
   ) u_esum (
       .clk                       (clk),
       .rst_n                     (rst_n),

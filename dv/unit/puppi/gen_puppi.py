@@ -20,6 +20,16 @@ PHOTON            = fu_model.PHOTON
 NEUTRAL_HADRON    = fu_model.NEUTRAL_HADRON
 
 
+class Sizes:
+    """Parameters of the unit under test, the full size unless the command line says."""
+    tracks = common.TRACKS
+    neutrals = common.NEUTRALS
+    slots = common.PAIR_SLOTS
+
+
+SIZES = Sizes()
+
+
 # -----------------------------------------------------------------------------
 # Event description
 # -----------------------------------------------------------------------------
@@ -30,7 +40,7 @@ class Event:
         self.bank = bank
         self.gap = EVENT_INTERVAL
         self.note = ""
-        self.neutrals = [self.random_neutral(rng) for _ in range(common.NEUTRALS)]
+        self.neutrals = [self.random_neutral(rng) for _ in range(SIZES.neutrals)]
         self.length = 0
         self.references = [self.random_reference(rng) for _ in range(REFERENCE_STORE)]
         self.reference_count = 0
@@ -66,7 +76,7 @@ class Event:
         """Keep and forward reference masks over list positions, from the ranking rule."""
         entries = self.list_entries()
         ranked = sorted(entries, key=fu_model.neutral_rank_key)
-        kept = ranked[:fu_model.NEUTRAL_LIMIT]
+        kept = ranked[:SIZES.slots]
         keep = 0
         for entry in kept:
             keep |= 1 << entry.position
@@ -95,7 +105,7 @@ def expected(event, mode_config, logistic):
                                      logistic[event.mode * 256:(event.mode + 1) * 256])
     keys = []
     payloads = []
-    for slot in range(common.PAIR_SLOTS):
+    for slot in range(SIZES.slots):
         if slot >= len(kept):
             keys.append(0)
             payloads.append(0)
@@ -120,12 +130,12 @@ def expected(event, mode_config, logistic):
 def random_event(rng, mode, bank, full):
     event = Event(rng, mode, bank)
     if full:
-        event.length = rng.choice((32, 33, 34, 35))
-        event.reference_count = common.TRACKS
+        event.length = rng.choice(range(SIZES.slots, SIZES.neutrals + 1))
+        event.reference_count = SIZES.tracks
     else:
-        event.length = rng.randint(0, common.NEUTRALS)
-        event.reference_count = rng.randint(0, common.TRACKS)
-    clusters = sorted(rng.sample(range(common.NEUTRALS), event.length))
+        event.length = rng.randint(0, SIZES.neutrals)
+        event.reference_count = rng.randint(0, SIZES.tracks)
+    clusters = sorted(rng.sample(range(SIZES.neutrals), event.length))
     for position, neutral in enumerate(event.neutrals[:event.length]):
         neutral["cluster"] = clusters[position]
         neutral["overlap"] = int(rng.random() < 0.15)
@@ -172,8 +182,8 @@ def random_logistic(rng):
 def sparse_event(rng, mode, bank, length, references, note):
     """Neutrals and references on a grid, far apart from each other."""
     event = Event(rng, mode, bank)
-    event.length = length
-    event.reference_count = references
+    event.length = min(length, SIZES.neutrals)
+    event.reference_count = min(references, SIZES.tracks)
     for position, neutral in enumerate(event.neutrals):
         neutral["eta"] = -480 + 27 * position
         neutral["phi"] = -300 + 150 * (position % 3)
@@ -208,7 +218,7 @@ def directed_events(rng, bank_modes):
     events.append(sparse_event(rng, common.BARREL, 1, 12, 0, "no references, zero sums"))
 
     event = sparse_event(rng, common.BARREL, 0, 10, 10, "dR2 zero and pT clip")
-    for position in range(10):
+    for position in range(min(event.length, event.reference_count)):
         place(event.references[position], event.neutrals[position]["eta"], event.neutrals[position]["phi"])
         event.references[position]["pt"] = (0, 1, 17, 254, 255, 256, 1000, 65535, 128, 3)[position]
     events.append(event)
@@ -223,43 +233,44 @@ def directed_events(rng, bank_modes):
     events.append(event)
 
     event = sparse_event(rng, common.BARREL, 1, 4, 30, "saturated sum")
-    for position in range(30):
-        owner = 1 if position >= 28 else 0
+    for position in range(event.reference_count):
+        owner = 1 if position >= event.reference_count - 2 else 0
         place(event.references[position], event.neutrals[owner]["eta"], event.neutrals[owner]["phi"] + (position % 3))
         event.references[position]["pt"] = 255 + position
     events.append(event)
 
     event = sparse_event(rng, common.FORWARD, 1, 20, 0, "forward self skip")
-    for position in range(20, 35):
+    for position in range(event.length, SIZES.neutrals):
         event.neutrals[position]["pt"] = 9
     place(event.neutrals[5], 0, 0)
     place(event.neutrals[6], 0, 0)
     place(event.neutrals[7], 3, 4)
     events.append(event)
 
-    event = sparse_event(rng, common.FORWARD, 0, 35, 0, "forward 35 neutrals, 32 kept, 30 references")
-    for position in range(35):
+    event = sparse_event(rng, common.FORWARD, 0, 35, 0, "forward %d neutrals, %d kept, %d references" % (
+        SIZES.neutrals, SIZES.slots, min(SIZES.slots, fu_model.FORWARD_REFERENCE_LIMIT)))
+    for position in range(event.length):
         event.neutrals[position]["overlap"] = int(position in (3, 17, 30))
         event.neutrals[position]["pt"] = (position * 7919) % 3000
         place(event.neutrals[position], (position % 6) * 3, (position // 6) * 3)
     events.append(event)
 
     event = sparse_event(rng, common.FORWARD, 1, 31, 0, "forward 31 kept, one excluded reference")
-    for position in range(31):
+    for position in range(event.length):
         event.neutrals[position]["pt"] = 500 + (position % 4)
         place(event.neutrals[position], (position % 5) * 6, (position // 5) * 6)
     events.append(event)
 
     event = sparse_event(rng, common.BARREL, 0, 35, 30, "delta saturation with full cone")
-    for position in range(30):
+    for position in range(event.reference_count):
         place(event.references[position], 511 - position, 359)
         event.references[position]["pt"] = 255
-    for position in range(35):
+    for position in range(event.length):
         place(event.neutrals[position], -512 + 3 * position, -360 + position)
     events.append(event)
 
     event = sparse_event(rng, common.BARREL, 1, 33, 30, "overlap and truncated neutrals")
-    for position in range(33):
+    for position in range(event.length):
         event.neutrals[position]["overlap"] = int(position % 4 == 0)
         event.neutrals[position]["pt"] = 40 * position
     events.append(event)
@@ -300,13 +311,13 @@ def write_case(path, phases, seed):
                                                                                 logistic[event.bank])
             flags = rng.getrandbits(9) & ~((1 << common.FLAG_NEUTRAL_TRUNC) | (1 << common.FLAG_CANDIDATE_TRUNC)
                                            | (1 << common.FLAG_PUPPI_SATURATE))
-            if event.length > fu_model.NEUTRAL_LIMIT:
+            if event.length > SIZES.slots:
                 flags |= 1 << common.FLAG_NEUTRAL_TRUNC
             counts = (rng.randint(0, 30), rng.randint(0, 20), rng.randint(0, 15), rng.randint(0, 4))
             desc = common.descriptor(rng, slots.next(), event.mode, event.bank, counts, flags)
             writer.value(event.gap, desc, event.length, keep, reference_mask, event.reference_count)
             writer.newline()
-            writer.value(*[event.neutral_word(position) for position in range(common.NEUTRALS)])
+            writer.value(*[event.neutral_word(position) for position in range(SIZES.neutrals)])
             writer.newline()
             writer.value(*[event.reference_word(position) for position in range(REFERENCE_STORE)])
             writer.newline()
@@ -370,7 +381,13 @@ CASES = {
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("outdir")
+    parser.add_argument("--tracks", type=int, default=SIZES.tracks)
+    parser.add_argument("--neutrals", type=int, default=SIZES.neutrals)
+    parser.add_argument("--pair-units", type=int, default=SIZES.slots // 2)
     arguments = parser.parse_args()
+    SIZES.tracks = arguments.tracks
+    SIZES.neutrals = arguments.neutrals
+    SIZES.slots = 2 * arguments.pair_units
     for name, (function, seed) in CASES.items():
         function(os.path.join(arguments.outdir, "puppi_%s.case" % name), seed)
         print("puppi_%s" % name)

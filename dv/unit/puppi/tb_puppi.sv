@@ -7,6 +7,17 @@
 // on the rising edge. Offsets are cycles after the event's close strobe T0.
 // Counters and flags shared with the sequence use blocking assignments.
 /* verilator lint_off BLKSEQ */
+// Sizes of the unit under test are the full size unless the build defines them
+`ifndef TB_PUPPI_TRACKS
+`define TB_PUPPI_TRACKS 30
+`endif
+`ifndef TB_PUPPI_NEUTRALS
+`define TB_PUPPI_NEUTRALS 35
+`endif
+`ifndef TB_PUPPI_PAIR_UNITS
+`define TB_PUPPI_PAIR_UNITS 16
+`endif
+
 module tb_puppi;
 
   /* verilator lint_off UNUSEDPARAM */
@@ -18,10 +29,13 @@ module tb_puppi;
 
   localparam string TB_NAME = "tb_puppi";
   localparam bit REPORT_PHASE = 1'b1;
-  localparam TRACKS = 30;
-  localparam NEUTRALS = 35;
-  localparam PAIR_UNITS = 16;
+  localparam TRACKS = `TB_PUPPI_TRACKS;
+  localparam NEUTRALS = `TB_PUPPI_NEUTRALS;
+  localparam PAIR_UNITS = `TB_PUPPI_PAIR_UNITS;
   localparam SLOTS = 2 * PAIR_UNITS;
+  localparam NUMBER_WIDTH = $clog2(SLOTS);
+  localparam NEUTRAL_INDEX_WIDTH = $clog2(NEUTRALS);
+  localparam NEUTRAL_STORE = 1 << CLUSTER_INDEX_WIDTH;
   localparam REFERENCE_DEPTH = 32;
   localparam MAX_EVENTS = 80;
   localparam RANDOM_WIDTH = 128;
@@ -36,7 +50,8 @@ module tb_puppi;
   localparam NEUTRAL_WRITE_OFFSET = ESUM_DONE_OFFSET - 40;
   localparam PAYLOAD_READ_OFFSET = SORT_START_OFFSET + 1;
   localparam LAST_KEY_OFFSET = PUPPI_SECOND_BLOCK + PAIR_UNITS - 1;
-  localparam STATUS_WINDOW_END = PUPPI_DONE_OFFSET + 4;
+  localparam longint PUPPI_DONE_OFFSET = longint'(puppi_done_offset(PAIR_UNITS));
+  localparam longint STATUS_WINDOW_END = PUPPI_DONE_OFFSET + 4;
   localparam FIRST_EVENT_LEAD = 4;
   localparam DRAIN_CYCLES = PAYLOAD_READ_OFFSET + SLOTS + 20;
   localparam WATCHDOG_MARGIN = 200;
@@ -191,7 +206,7 @@ module tb_puppi;
   // ---------------------------------------------------------------------------
   // Behavioural stores, one cycle read latency
   // ---------------------------------------------------------------------------
-  logic [NEUTRAL_RECORD_WIDTH-1:0] neutral_list[2][NEUTRALS];
+  logic [  NEUTRAL_RECORD_WIDTH-1:0] neutral_list  [2][  NEUTRAL_STORE];
   logic [REFERENCE_RECORD_WIDTH-1:0] reference_list[3][REFERENCE_DEPTH];
 
   always @(posedge clk) begin
@@ -205,7 +220,7 @@ module tb_puppi;
         position = offset_of(number, NEUTRAL_WRITE_OFFSET);
         if (position >= 0 && position < NEUTRALS)
           neutral_list[event_descriptor[number][DESC_SLOT4_LSB]][6'(position)] <=
-              event_neutrals[number][6'(position)];
+              event_neutrals[number][NEUTRAL_INDEX_WIDTH'(position)];
       end
     end
     if (puppi_neutral_read_enable)
@@ -328,7 +343,7 @@ module tb_puppi;
   always @(posedge clk) begin
     if (payload_event >= 0) begin
       logic [PAYLOAD_WIDTH:0] expected;
-      expected = event_payloads[payload_event][payload_address];
+      expected = event_payloads[payload_event][NUMBER_WIDTH'(payload_address)];
       event_payload_reads[payload_event]++;
       if (expected[CHECK_PAYLOAD_BIT]) begin
         count_check();
