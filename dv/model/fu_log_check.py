@@ -89,6 +89,12 @@ class LogReader:
     def feed(self, line):
         self.number += 1
         number = self.number
+        if isinstance(line, bytes):
+            try:
+                line = line.decode("utf-8")
+            except UnicodeDecodeError:
+                self.errors.append("line %d: not UTF-8 text: %r" % (number, line.rstrip(b"\n")))
+                return
         text = line.rstrip("\n")
         tokens = text.split()
         if self.end is not None:
@@ -185,17 +191,19 @@ def event_result(lines, head, result, problems):
 def check(log, report, replay, closing_checks, limit):
     """Replays a log, or standard input for -, and reports it, returning the exit status.
 
-    replay(handle) reads the log and gives a LogChecker with event_lines(),
-    the CONFIG settings and the parse errors, a model crash among them.
+    The log is read as bytes and LogReader decodes each line, so a line that
+    is not UTF-8 fails with its line number. replay(handle) reads the log and
+    gives a LogChecker with event_lines(), the CONFIG settings and the parse
+    errors, a model crash among them.
     closing_checks(checker, emitted) gives the failures of the test's
     expectations. A model crash is a failure, never a pass.
     """
     lines = []
     try:
         if log == "-":
-            checker, config, errors = replay(sys.stdin)
+            checker, config, errors = replay(sys.stdin.buffer)
         else:
-            with open(log) as handle:
+            with open(log, "rb") as handle:
                 checker, config, errors = replay(handle)
     except OSError as error:
         print("check: cannot read %s: %s" % (log, error))

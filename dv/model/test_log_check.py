@@ -1,0 +1,74 @@
+#!/usr/bin/env python3
+# =============================================================================
+# test_log_check.py
+# Log reader self-tests for both model checkers
+# =============================================================================
+
+import contextlib
+import io
+import os
+import sys
+import tempfile
+import unittest
+
+here = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, here)
+sys.path.insert(0, os.path.join(here, "..", "vtx", "model"))
+
+import fu_check  # noqa: E402
+import fu_vtx_check  # noqa: E402
+
+# Line 2 holds bytes that are not UTF-8.
+LOG = b"0 CONFIG SEED=1\n1 \xff\xfe RESET 0\n2 END\n"
+MESSAGE = "FAIL line 2: not UTF-8 text"
+
+
+# -----------------------------------------------------------------------------
+# Log that is not UTF-8
+# -----------------------------------------------------------------------------
+class NotUtf8Test(unittest.TestCase):
+
+    def run_checker(self, main, arguments, stdin=None):
+        output = io.StringIO()
+        saved = sys.stdin
+        if stdin is not None:
+            sys.stdin = io.TextIOWrapper(io.BytesIO(stdin))
+        try:
+            with contextlib.redirect_stdout(output):
+                status = main(arguments)
+        finally:
+            sys.stdin = saved
+        return status, output.getvalue()
+
+    def check_failure(self, status, text):
+        self.assertEqual(status, 1)
+        self.assertIn(MESSAGE, text)
+        self.assertRegex(text, r"check: \d+ passed, [1-9]\d* failed")
+
+    def test_correlator_file(self):
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "sim.log")
+            with open(path, "wb") as handle:
+                handle.write(LOG)
+            status, text = self.run_checker(fu_check.main, [path, "--expect-events", "0"])
+        self.check_failure(status, text)
+
+    def test_correlator_stdin(self):
+        status, text = self.run_checker(fu_check.main, ["-", "--expect-events", "0"], LOG)
+        self.check_failure(status, text)
+
+    def test_vertex_file(self):
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "sim.log")
+            with open(path, "wb") as handle:
+                handle.write(LOG)
+            status, text = self.run_checker(fu_vtx_check.main, [path])
+        self.check_failure(status, text)
+
+    def test_vertex_stdin(self):
+        status, text = self.run_checker(fu_vtx_check.main, ["-"], LOG)
+        self.check_failure(status, text)
+
+
+if __name__ == "__main__":
+    unittest.main()
