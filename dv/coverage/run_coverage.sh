@@ -172,7 +172,7 @@ options=()
 if [ -n "$log_cover" ]; then
   python3 "$log_cover" --output "$build/log_cover.txt" \
     $(sed "s|^|$build/tests/|; s|\$|/sim.log|" "$build/tests.txt") || exit 1
-  options+=(--log-cover "$build/log_cover.txt" --log-cover-script "$log_cover")
+  options+=(--log-cover "$build/log_cover.txt")
 fi
 [ -n "$known_issues" ] && [ -f "$known_issues" ] && options+=(--known-issues "$known_issues")
 [ -n "$plan_table" ] && options+=(--plan-table "$build/$plan_table")
@@ -182,7 +182,6 @@ python3 dv/coverage/coverage_report.py \
   --target "$target" \
   --merged "$build/merged.dat" \
   --annotate "$build/annotate" \
-  --annotate-summary "$build/annotate.out" \
   --exclusions "$exclusions" \
   --file-list "$file_list" \
   --rtl-pattern "$rtl_pattern" \
