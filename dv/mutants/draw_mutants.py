@@ -5,6 +5,7 @@
 # =============================================================================
 #
 # Usage: draw_mutants.py [--seed S] [--count N] [--output FILE] [--candidates FILE]
+#        draw_mutants.py --add --seed S [--count N] [--class control|data]
 #        draw_mutants.py --check
 # The draw is reproducible from its seed. --check draws again and compares
 # the result with the committed table. The constants below give the file set,
@@ -40,17 +41,9 @@ EXCLUDED_FILES = ("fu_puppi_reciprocal.v", "fu_top.v", "fu_reset_sync.v")
 EXCLUDED_PREFIXES = ("fu_vtx_",)
 ID_PREFIX = "m"
 
-OPERATORS = (
-    "invert_condition",
-    "swap_and_or",
-    "swap_equality",
-    "shift_relation",
-    "constant_off_by_one",
-    "swap_operands",
-    "drop_term",
-    "neighbour_select",
-    "stuck_at_zero",
-)
+# Base order of the operators, which the seeded shuffle of each line starts from
+OPERATORS = ("invert_condition", "swap_and_or", "swap_equality", "shift_relation", "constant_off_by_one",
+             "swap_operands", "drop_term", "neighbour_select", "stuck_at_zero")
 
 HEADER = """\
 # =============================================================================
@@ -91,23 +84,17 @@ DATA_WORDS = {
 }
 
 IDENTIFIER = re.compile(r"[A-Za-z_][A-Za-z0-9_$]*")
+COMPARE = r"[<>]=?\s|==|!="
 
 
 def words(text):
-    found = set()
-    for name in IDENTIFIER.findall(text):
-        for part in name.lower().split("_"):
-            if part:
-                found.add(part)
-    return found
+    return {part for name in IDENTIFIER.findall(text) for part in name.lower().split("_") if part}
 
 
 def name_words(target):
     """Words of a signal name, without selects and stage or register suffixes."""
     name = IDENTIFIER.match(target.strip())
-    if not name:
-        return []
-    parts = [part for part in name.group(0).lower().split("_") if part]
+    parts = [part for part in name.group(0).lower().split("_") if part] if name else []
     while len(parts) > 1 and re.fullmatch(r"q|d|n|r|s\d+", parts[-1]):
         parts.pop()
     return parts
@@ -117,43 +104,28 @@ def classify(target, text, single_bit=False):
     """Control for sequencing and handshake state, data for values and fields.
 
     A one-bit target is data when its expression compares or adds values
-    that carry only data words, else control. Otherwise the last word of the assigned name decides, then any
-    word of it, then the words of the expression. An expression with words of
-    both kinds is data when it compares values, else control. With no known
-    word, a condition is control.
+    that carry only data words, else control. Otherwise the last word of the
+    assigned name decides, then any word of it, then the words of the
+    expression. An expression with words of both kinds is data when it
+    compares values, else control. With no known word, a condition is control.
     """
+    found = words(text)
     if single_bit:
-        text_words = words(text)
-        values = re.search(r"[<>]=?\s|==|!=|\s[+-]\s", text)
-        only_data = text_words & DATA_WORDS and not text_words & CONTROL_WORDS
-        return "data" if values and only_data else "control"
+        only_data = found & DATA_WORDS and not found & CONTROL_WORDS
+        return "data" if re.search(COMPARE + r"|\s[+-]\s", text) and only_data else "control"
     parts = name_words(target)
-    if parts:
-        if parts[-1] in CONTROL_WORDS:
-            return "control"
-        if parts[-1] in DATA_WORDS:
-            return "data"
-        if set(parts) & CONTROL_WORDS:
-            return "control"
-        if set(parts) & DATA_WORDS:
-            return "data"
-    text_words = words(text)
-    control = bool(text_words & CONTROL_WORDS)
-    data = bool(text_words & DATA_WORDS)
-    if control and data:
-        return "data" if re.search(r"[<>]=?\s|==|!=", text) else "control"
-    if control:
-        return "control"
-    if data:
-        return "data"
-    return "control" if single_bit or not target else "data"
+    for group in (set(parts[-1:]), set(parts), found):
+        control, data = bool(group & CONTROL_WORDS), bool(group & DATA_WORDS)
+        if control and data and group is found:
+            return "data" if re.search(COMPARE, text) else "control"
+        if control or data:
+            return "control" if control else "data"
+    return "control" if not target else "data"
 
 
 def unit_of(name):
     stem = name[len(UNIT_PREFIX):-len(".v")]
-    if stem.startswith("ram_"):
-        return "ram"
-    return stem.split("_")[0]
+    return "ram" if stem.startswith("ram_") else stem.split("_")[0]
 
 
 # -----------------------------------------------------------------------------
@@ -167,6 +139,7 @@ SKIPPED_START = re.compile(r"^(always|initial|for\s*\(|case\s*\(|casez\s*\(|case
 CONNECTION = re.compile(r"^\.(\w+)\s*\((.*)\),?$")
 SIMPLE_NAME = re.compile(r"^[A-Za-z_]\w*$")
 ASSIGNMENT = re.compile(r"^(?:assign\s+|(?:wire|reg)\b[^=;]*?)?([A-Za-z_][\w.]*(?:\[[^\]]*\])*)\s*(<=|=)\s")
+FUNCTION = re.compile(r"^\s*function\s+(?:automatic\s+)?(?:integer\s+|\[[^\]]*\]\s*)?(\w+)\s*;")
 
 
 def strip_comment(line):
@@ -176,30 +149,24 @@ def strip_comment(line):
 
 def constant_functions(lines):
     """Functions called only from localparam definitions or other such functions."""
-    header = re.compile(r"^\s*function\s+(?:automatic\s+)?(?:integer\s+|\[[^\]]*\]\s*)?(\w+)\s*;")
-    bodies = {}
-    owner = [None] * len(lines)
+    owner = []
     current = None
-    for index, line in enumerate(lines):
-        match = header.match(line)
-        if match:
-            current = match.group(1)
-            bodies[current] = index
-        owner[index] = current
+    for line in lines:
+        match = FUNCTION.match(line)
+        current = match.group(1) if match else current
+        owner.append(current)
         if line.strip().startswith("endfunction"):
             current = None
-    constant = set(bodies)
+    constant = set(name for name in owner if name)
     changed = True
     while changed:
         changed = False
         for name in sorted(constant):
             call = re.compile(r"\b%s\s*\(" % re.escape(name))
             for index, line in enumerate(lines):
-                if owner[index] == name or not call.search(strip_comment(line)):
-                    continue
-                if strip_comment(line).strip().startswith(("localparam", "parameter")):
-                    continue
-                if owner[index] in constant:
+                code = strip_comment(line)
+                if (owner[index] == name or not call.search(code) or owner[index] in constant
+                        or code.strip().startswith(("localparam", "parameter"))):
                     continue
                 constant.discard(name)
                 changed = True
@@ -209,32 +176,24 @@ def constant_functions(lines):
 
 def declared_widths(lines):
     """Names declared one bit wide, and names of memories."""
-    single = set()
-    memory = set()
+    single, memory = set(), set()
     declaration = re.compile(r"^\s*(?:input|output|inout)?\s*(?:wire|reg)?\s*(?:signed\s*)?(\[[^\]]*\])?\s*(.*)$")
     for line in lines:
         code = strip_comment(line).strip()
         if not re.match(r"^(input|output|inout|wire|reg)\b", code):
             continue
         match = declaration.match(code)
-        ranged = match.group(1) is not None
-        rest = match.group(2).split("=")[0]
-        for item in rest.rstrip(";,").split(","):
-            item = item.strip()
-            name = IDENTIFIER.match(item)
-            if not name:
-                continue
-            if "[" in item:
+        for item in match.group(2).split("=")[0].rstrip(";,").split(","):
+            name = IDENTIFIER.match(item.strip())
+            if name and "[" in item:
                 memory.add(name.group(0))
-            elif not ranged:
+            elif name and match.group(1) is None:
                 single.add(name.group(0))
     return single, memory
 
 
 class Source:
     def __init__(self, path):
-        self.path = path
-        self.name = path.name
         self.relative = "rtl/" + path.name
         self.unit = unit_of(path.name)
         self.lines = path.read_text().splitlines()
@@ -242,10 +201,8 @@ class Source:
 
     def single_bit(self, target):
         name = IDENTIFIER.match(target)
-        if not name:
-            return False
         selects = re.findall(r"\[([^\]]*)\]", target)
-        if name.group(0) in self.memory:
+        if not name or name.group(0) in self.memory:
             return False
         if not selects:
             return name.group(0) in self.single
@@ -254,14 +211,9 @@ class Source:
     def candidates(self):
         """Yields (number, class, in reset branch) for every logic line."""
         constant = constant_functions(self.lines)
-        in_header = False
-        in_parameters = False
-        in_instance = False
-        skip_until = None
-        skip_statement = False
-        in_block_comment = False
+        in_header = in_parameters = in_instance = skip_statement = in_block_comment = False
+        skip_until = reset_indent = None
         target = ""
-        reset_indent = None
         for number, line in enumerate(self.lines, start=1):
             code = strip_comment(line).strip()
             indent = len(line) - len(line.lstrip())
@@ -269,33 +221,26 @@ class Source:
                 reset_indent = None
             in_reset = reset_indent is not None
             if in_block_comment:
-                if "*/" in code:
-                    in_block_comment = False
+                in_block_comment = "*/" not in code
                 continue
             if code.startswith("/*") and "*/" not in code:
                 in_block_comment = True
                 continue
             if skip_until:
-                if code.startswith(skip_until):
-                    skip_until = None
+                skip_until = None if code.startswith(skip_until) else skip_until
                 continue
             if skip_statement:
                 skip_statement = not code.endswith(";")
                 continue
             if not code:
                 continue
-            if code.startswith("module "):
-                in_header = True
+            in_header = in_header or code.startswith("module ")
             if in_header:
-                if code.endswith(");"):
-                    in_header = False
+                in_header = not code.endswith(");")
                 continue
-            if code.startswith("`ifdef") or code.startswith("`ifndef"):
-                continue
-            function = re.match(r"^function\s+(?:automatic\s+)?(?:integer\s+|\[[^\]]*\]\s*)?(\w+)\s*;", code)
+            function = FUNCTION.match(code)
             if function:
-                if function.group(1) in constant:
-                    skip_until = "endfunction"
+                skip_until = "endfunction" if function.group(1) in constant else None
                 continue
             if re.match(r"^(wire|reg)\b[^=]*\w*unused\w*\s*=", code) or re.match(r"^assign\s+\w*unused", code):
                 skip_statement = not code.endswith(";")
@@ -312,11 +257,9 @@ class Source:
                 in_instance = True
                 continue
             if in_instance:
-                if code == ");":
-                    in_instance = False
-                    continue
+                in_instance = code != ");"
                 connection = CONNECTION.match(code)
-                if connection and not SIMPLE_NAME.match(connection.group(2).strip()):
+                if in_instance and connection and not SIMPLE_NAME.match(connection.group(2).strip()):
                     yield number, classify(connection.group(1), connection.group(2)), in_reset
                 continue
             if re.match(r"^(end\s+)?(else\s+)?if\s*\(.*\)\s*begin\s*:\s*g_\w+$", code):
@@ -324,13 +267,9 @@ class Source:
             if re.match(r"^if\s*\(\s*!\s*rst_n\s*\)\s*begin$", code):
                 reset_indent = indent
                 continue
-            if STRUCTURE.match(code) or SKIPPED_START.match(code):
-                continue
-            if DECLARATION.match(code) and "=" not in code:
-                continue
-            if re.match(r"^(localparam|parameter)\b", code):
-                continue
-            if re.match(r"^(default|[\w']+)\s*:\s*begin$", code) or re.match(r"^\w+:$", code):
+            if (STRUCTURE.match(code) or SKIPPED_START.match(code)
+                    or DECLARATION.match(code) and ("=" not in code or re.match(r"^(localparam|parameter)\b", code))
+                    or re.match(r"^(default|[\w']+)\s*:\s*begin$", code) or re.match(r"^\w+:$", code)):
                 continue
             assignment = ASSIGNMENT.match(code)
             case_item = re.match(r"^[\w'?]+\s*:\s*(.*)$", code)
@@ -339,13 +278,12 @@ class Source:
             if assignment:
                 target = assignment.group(1)
             condition = re.match(r"^(?:end\s+)?(?:else\s+)?if\s*\((.*)$", code)
-            single_bit = self.single_bit(target)
             if condition:
                 yield number, classify("", condition.group(1)), in_reset
             elif assignment:
-                yield number, classify(target, code[assignment.end():], single_bit), in_reset
+                yield number, classify(target, code[assignment.end():], self.single_bit(target)), in_reset
             else:
-                yield number, classify(target, code, single_bit), in_reset
+                yield number, classify(target, code, self.single_bit(target)), in_reset
 
 
 # -----------------------------------------------------------------------------
@@ -355,94 +293,86 @@ OPEN = {"(": ")", "[": "]", "{": "}"}
 CLOSE = {")": "(", "]": "[", "}": "{"}
 
 
-def groups(text):
-    """Innermost enclosing group (open position, open character) per position."""
+def enclosing(text, position):
+    """(open position, open character) of the innermost group around position."""
     stack = []
-    result = []
-    for position, character in enumerate(text):
+    for index, character in enumerate(text[:position + 1]):
         if character in CLOSE and stack:
             stack.pop()
-        result.append(stack[-1] if stack else (None, None))
+        if index == position:
+            return stack[-1] if stack else (None, None)
         if character in OPEN:
-            stack.append((position, character))
-    return result
+            stack.append((index, character))
+    return None, None
 
 
 def matching(text, position):
     """Position of the bracket that closes the one at position."""
     depth = 0
     for index in range(position, len(text)):
-        if text[index] in OPEN:
-            depth += 1
-        elif text[index] in CLOSE:
-            depth -= 1
-            if depth == 0:
-                return index
+        depth += (text[index] in OPEN) - (text[index] in CLOSE)
+        if text[index] in CLOSE and depth == 0:
+            return index
+    return None
+
+
+def opening(text, end):
+    """Position of the bracket that opens the one at end - 1."""
+    depth = 0
+    for index in range(end - 1, -1, -1):
+        depth += (text[index] == text[end - 1]) - (text[index] == CLOSE[text[end - 1]])
+        if depth == 0:
+            return index
     return None
 
 
 def in_select(text, position):
-    depth = 0
-    for character in text[:position]:
-        if character == "[":
-            depth += 1
-        elif character == "]":
-            depth -= 1
-    return depth > 0
+    return text[:position].count("[") > text[:position].count("]")
 
 
 def in_replication_count(text, position):
     """True inside the count of a {N{...}} replication."""
-    enclosing = groups(text)[position]
-    if enclosing[0] is None:
+    start, character = enclosing(text, position)
+    if start is None:
         return False
-    start, character = enclosing
     end = matching(text, start)
     if character == "(":
-        rest = text[end + 1:].lstrip() if end is not None else ""
-        return rest.startswith("{")
-    if character == "{":
-        inner = text[start + 1:end if end is not None else len(text)]
-        offset = position - start - 1
-        head = inner[:offset]
-        tail = inner[offset:]
-        depth = 0
-        for character in tail:
-            if character in "([":
-                depth += 1
-            elif character in ")]":
-                depth -= 1
-            elif depth == 0 and character == ",":
-                return False
-            elif depth == 0 and character == "{":
-                return "," not in head
+        return end is not None and text[end + 1:].lstrip().startswith("{")
+    if character != "{":
         return False
+    inner = text[start + 1:end if end is not None else len(text)]
+    head, depth = inner[:position - start - 1], 0
+    for character in inner[position - start - 1:]:
+        if character in "([":
+            depth += 1
+        elif character in ")]":
+            depth -= 1
+        elif depth == 0 and character == ",":
+            return False
+        elif depth == 0 and character == "{":
+            return "," not in head
     return False
 
 
 def in_replication_body(text, position):
     """True inside the {...} of a {N{...}} replication."""
-    enclosing = groups(text)[position]
-    if enclosing[0] is None or enclosing[1] != "{":
+    start, character = enclosing(text, position)
+    if start is None or character != "{":
         return False
-    before = text[:enclosing[0]].rstrip()
-    if before.endswith(")"):
-        return True
-    return bool(re.search(r"\{\s*[\w' +\-*]+$", before))
+    before = text[:start].rstrip()
+    return before.endswith(")") or bool(re.search(r"\{\s*[\w' +\-*]+$", before))
 
 
 def assignment_split(code):
-    """(left side with operator, right side) of a one-line assignment, else None."""
+    """(left side with operator, right side, target, operator) of a one-line assignment, else None."""
+    indent = len(code) - len(code.lstrip())
     match = ASSIGNMENT.match(code.strip())
     if not match:
         case_item = re.match(r"^([\w'?]+\s*:\s*)(.*)$", code.strip())
-        if case_item and ASSIGNMENT.match(case_item.group(2)):
-            match = ASSIGNMENT.match(case_item.group(2))
-            indent = len(code) - len(code.lstrip()) + len(case_item.group(1))
-        else:
+        match = case_item and ASSIGNMENT.match(case_item.group(2))
+        if not match:
             return None
-    else:
-        indent = len(code) - len(code.lstrip())
+        indent += len(case_item.group(1))
     split = indent + match.end()
     return code[:split], code[split:], match.group(1), match.group(2)
 
@@ -473,144 +403,21 @@ def operand_end(text, start):
 def operand_start(text, end):
     """Start of the operand that ends just before end."""
     index = end
-    while index > 0 and text[index - 1] == "]":
-        depth = 0
-        for back in range(index - 1, -1, -1):
-            if text[back] == "]":
-                depth += 1
-            elif text[back] == "[":
-                depth -= 1
-                if depth == 0:
-                    index = back
-                    break
-        else:
-            return None
-    if index > 0 and text[index - 1] == ")":
-        depth = 0
-        for back in range(index - 1, -1, -1):
-            if text[back] == ")":
-                depth += 1
-            elif text[back] == "(":
-                depth -= 1
-                if depth == 0:
-                    index = back
-                    break
-        else:
-            return None
-    else:
+    while index is not None and index > 0 and text[index - 1] == "]":
+        index = opening(text, index)
+    if index is not None and index > 0 and text[index - 1] == ")":
+        index = opening(text, index)
+    elif index is not None:
         while index > 0 and re.match(r"[\w$.']", text[index - 1]):
             index -= 1
-    while index > 0 and text[index - 1] in "~!":
+    while index is not None and index > 0 and text[index - 1] in "~!":
         index -= 1
     return index
 
 
-def nonblocking_position(code):
-    split = assignment_split(code)
-    if split and split[3] == "<=":
-        return len(split[0]) - 3
-    return None
-
-
-# -----------------------------------------------------------------------------
-# Operators
-# -----------------------------------------------------------------------------
-def invert_condition(code, source):
-    match = re.search(r"\bif\s*\(", code)
-    if match:
-        start = match.end() - 1
-        end = matching(code, start)
-        if end is None:
-            return None
-        return code[:start] + "(!" + code[start:end + 1] + ")" + code[end + 1:]
-    question = code.find(" ? ")
-    if question < 0:
-        return None
-    start = operand_start(code, question)
-    if start is None or start == question:
-        return None
-    return code[:start] + "!(" + code[start:question] + ")" + code[question:]
-
-
-BINARY_LOGIC = re.compile(r"(?:(?<=\s)|^)(&&|\|\||&|\|)(?=\s)")
-
-
-def swap_and_or(code, source):
-    swap = {"&&": "||", "||": "&&", "&": "|", "|": "&"}
-    for match in BINARY_LOGIC.finditer(code):
-        if in_select(code, match.start()):
-            continue
-        return code[:match.start()] + swap[match.group(1)] + code[match.end():]
-    return None
-
-
-def swap_equality(code, source):
-    for match in re.finditer(r"(?<![=!])(==|!=)(?!=)", code):
-        replacement = "!=" if match.group(1) == "==" else "=="
-        return code[:match.start()] + replacement + code[match.end():]
-    return None
-
-
-def shift_relation(code, source):
-    assignment = nonblocking_position(code)
-    for match in re.finditer(r"(?<![<>=!])(<=|>=|<|>)(?![<>=])", code):
-        if assignment is not None and match.start() == assignment:
-            continue
-        if code[match.start() - 1:match.start()] in ("<", ">"):
-            continue
-        swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}
-        return code[:match.start()] + swap[match.group(1)] + code[match.end():]
-    return None
-
-
-SIZED = re.compile(r"(?<![\w'])(\d+)'([sS]?)([bBdDhH])([0-9a-fA-F_]+)(?![\w'?])")
-UNSIZED = re.compile(r"(?<![\w'.$])(\d+)(?![\w'.])")
-
-
-def constant_off_by_one(code, source):
-    found = []
-    for match in SIZED.finditer(code):
-        found.append((match.start(), match, True))
-    sized_spans = [(match.start(), match.end()) for _, match, _ in found]
-    for match in UNSIZED.finditer(code):
-        if any(start <= match.start() < end for start, end in sized_spans):
-            continue
-        found.append((match.start(), match, False))
-    for _, match, sized in sorted(found, key=lambda item: item[0]):
-        if in_select(code, match.start()) or in_replication_count(code, match.start()):
-            continue
-        if in_replication_body(code, match.start()):
-            continue
-        rest = code[match.end():].lstrip()
-        if rest.startswith("{"):
-            continue
-        if re.match(r"^\s*[\w'?]+\s*:", code) and match.start() < code.find(":"):
-            continue
-        if sized:
-            width = int(match.group(1))
-            base = {"b": 2, "d": 10, "h": 16}[match.group(3).lower()]
-            digits = match.group(4).replace("_", "")
-            value = int(digits, base)
-            new_value = value + 1 if value + 1 < (1 << width) else value - 1
-            if base == 2:
-                text = format(new_value, "0%db" % len(digits))
-            elif base == 16:
-                text = format(new_value, "0%dx" % len(digits))
-                if digits.isupper():
-                    text = text.upper()
-            else:
-                text = str(new_value)
-            replacement = "%s'%s%s%s" % (match.group(1), match.group(2), match.group(3), text)
-        else:
-            replacement = str(int(match.group(1)) + 1)
-        return code[:match.start()] + replacement + code[match.end():]
-    return None
-
-
 def top_level(text):
     """Positions of characters outside every bracket."""
-    depth = 0
-    positions = []
+    depth, positions = 0, []
     for index, character in enumerate(text):
         if character in OPEN:
             depth += 1
@@ -621,63 +428,117 @@ def top_level(text):
     return positions
 
 
+# -----------------------------------------------------------------------------
+# Operators
+# -----------------------------------------------------------------------------
+# Each takes the code of a line without its comment and returns the changed
+# code, or None where it does not apply.
+SIZED = re.compile(r"(?<![\w'])(\d+)'([sS]?)([bBdDhH])([0-9a-fA-F_]+)(?![\w'?])")
+UNSIZED = re.compile(r"(?<![\w'.$])(\d+)(?![\w'.])")
+BINARY_LOGIC = re.compile(r"(?:(?<=\s)|^)(&&|\|\||&|\|)(?=\s)")
+
+
+def invert_condition(code, source):
+    match = re.search(r"\bif\s*\(", code)
+    if match:
+        start = match.end() - 1
+        end = matching(code, start)
+        return None if end is None else code[:start] + "(!" + code[start:end + 1] + ")" + code[end + 1:]
+    question = code.find(" ? ")
+    start = operand_start(code, question) if question >= 0 else None
+    if start is None or start == question:
+        return None
+    return code[:start] + "!(" + code[start:question] + ")" + code[question:]
+
+
+def swap_and_or(code, source):
+    swap = {"&&": "||", "||": "&&", "&": "|", "|": "&"}
+    for match in BINARY_LOGIC.finditer(code):
+        if not in_select(code, match.start()):
+            return code[:match.start()] + swap[match.group(1)] + code[match.end():]
+    return None
+
+
+def swap_equality(code, source):
+    match = re.search(r"(?<![=!])(==|!=)(?!=)", code)
+    return match and code[:match.start()] + ("!=" if match.group(1) == "==" else "==") + code[match.end():]
+
+
+def shift_relation(code, source):
+    split = assignment_split(code)
+    assignment = len(split[0]) - 3 if split and split[3] == "<=" else None
+    swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}
+    for match in re.finditer(r"(?<![<>=!])(<=|>=|<|>)(?![<>=])", code):
+        if match.start() != assignment and code[match.start() - 1:match.start()] not in ("<", ">"):
+            return code[:match.start()] + swap[match.group(1)] + code[match.end():]
+    return None
+
+
+def constant_off_by_one(code, source):
+    sized = list(SIZED.finditer(code))
+    found = [(match, True) for match in sized] + [
+        (match, False) for match in UNSIZED.finditer(code)
+        if not any(other.start() <= match.start() < other.end() for other in sized)]
+    for match, is_sized in sorted(found, key=lambda item: item[0].start()):
+        if (in_select(code, match.start()) or in_replication_count(code, match.start())
+                or in_replication_body(code, match.start()) or code[match.end():].lstrip().startswith("{")
+                or re.match(r"^\s*[\w'?]+\s*:", code) and match.start() < code.find(":")):
+            continue
+        if not is_sized:
+            return code[:match.start()] + str(int(match.group(1)) + 1) + code[match.end():]
+        width, digits = int(match.group(1)), match.group(4).replace("_", "")
+        base = {"b": 2, "d": 10, "h": 16}[match.group(3).lower()]
+        value = int(digits, base)
+        value = value + 1 if value + 1 < (1 << width) else value - 1
+        text = {2: format(value, "0%db" % len(digits)), 10: str(value), 16: format(value, "0%dx" % len(digits))}[base]
+        text = text.upper() if base == 16 and digits.isupper() else text
+        return code[:match.start()] + "%s'%s%s%s" % (match.group(1), match.group(2), match.group(3), text) \
+            + code[match.end():]
+    return None
+
+
 def swap_operands(code, source):
     split = assignment_split(code)
-    if not split:
+    if not split or not split[1].rstrip().endswith(";"):
         return None
-    left, right, _, _ = split
-    if not right.rstrip().endswith(";"):
-        return None
+    left, right = split[0], split[1]
     expression = right.rstrip()[:-1]
     trailing = right[len(expression):]
-    outside = set(top_level(expression))
-    question = next((index for index in sorted(outside) if expression[index] == "?"), None)
+    outside = top_level(expression)
+    question = next((index for index in outside if expression[index] == "?"), None)
     if question is not None:
-        depth = 0
-        colon = None
-        for index in sorted(outside):
-            if index <= question:
-                continue
+        depth, colon = 0, None
+        for index in (index for index in outside if index > question):
             if expression[index] == "?":
                 depth += 1
+            elif expression[index] == ":" and depth == 0:
+                colon = index
+                break
             elif expression[index] == ":":
-                if depth == 0:
-                    colon = index
-                    break
                 depth -= 1
         if colon is None:
             return None
-        first = expression[question + 1:colon].strip()
-        second = expression[colon + 1:].strip()
+        first, second = expression[question + 1:colon].strip(), expression[colon + 1:].strip()
         if first == second:
             return None
-        if "?" in second:
-            second = "(" + second + ")"
+        second = "(" + second + ")" if "?" in second else second
         return left + expression[:question + 1] + " " + second + " : " + first + trailing
-    for index in sorted(outside):
+    for index in outside:
         if expression[index:index + 3] == " - ":
-            first = expression[:index].strip()
-            second = expression[index + 3:].strip()
+            first, second = expression[:index].strip(), expression[index + 3:].strip()
             if " + " in expression or " - " in second or first == second:
                 return None
             return left + second + " - " + first + trailing
     stripped = expression.strip()
-    if stripped.startswith("{") and matching(stripped, 0) == len(stripped) - 1:
-        inner = stripped[1:-1]
-        commas = [index for index in top_level(inner) if inner[index] == ","]
-        if not commas:
-            return None
-        parts = []
-        previous = 0
-        for index in commas:
-            parts.append(inner[previous:index].strip())
-            previous = index + 1
-        parts.append(inner[previous:].strip())
-        if parts[0] == parts[1]:
-            return None
-        parts[0], parts[1] = parts[1], parts[0]
-        return left + "{" + ", ".join(parts) + "}" + trailing
-    return None
+    if not stripped.startswith("{") or matching(stripped, 0) != len(stripped) - 1:
+        return None
+    inner = stripped[1:-1]
+    commas = [index for index in top_level(inner) if inner[index] == ","]
+    parts = [inner[start + 1:end].strip() for start, end in zip([-1] + commas, commas + [len(inner)])]
+    if not commas or parts[0] == parts[1]:
+        return None
+    parts[0], parts[1] = parts[1], parts[0]
+    return left + "{" + ", ".join(parts) + "}" + trailing
 
 
 def drop_term(code, source):
@@ -691,40 +552,32 @@ def drop_term(code, source):
         end = operand_end(code, start)
         if end is None:
             continue
-        cut_start = position
-        while cut_start > 0 and code[cut_start - 1] == " " and code[:cut_start].strip():
-            cut_start -= 1
-        new = code[:cut_start] + code[end:]
         if not code[:position].strip():
-            new = code[:position] + code[end:].lstrip()
-        return new
+            return code[:position] + code[end:].lstrip()
+        cut = position
+        while cut > 0 and code[cut - 1] == " " and code[:cut].strip():
+            cut -= 1
+        return code[:cut] + code[end:]
     return None
 
 
 def neighbour_select(code, source):
     if re.search(r"(<=|=)\s*$", code):
         return None
-    assignment = assignment_split(code)
-    begin = len(assignment[0]) if assignment else 0
-    pattern = re.compile(r"(?<=[\w\]])\[([^\[\]]+)\]")
-    for match in pattern.finditer(code, begin):
+    split = assignment_split(code)
+    for match in re.compile(r"(?<=[\w\]])\[([^\[\]]+)\]").finditer(code, len(split[0]) if split else 0):
         inner = match.group(1)
         if re.fullmatch(r"\d+", inner.strip()):
             value = int(inner)
             replacement = str(value - 1 if value > 0 else value + 1)
         elif "+:" in inner and "-:" not in inner:
             base, width = inner.split("+:", 1)
-            if base.strip() == "0" or re.fullmatch(r"\d+", base.strip()):
-                value = int(base)
-                replacement = "%d+:%s" % (value + 1, width)
-            else:
-                replacement = "%s+1+:%s" % (base, width)
+            numeric = re.fullmatch(r"\d+", base.strip())
+            replacement = "%d+:%s" % (int(base) + 1, width) if numeric else "%s+1+:%s" % (base, width)
         elif re.fullmatch(r"\s*\d+\s*:\s*\d+\s*", inner):
             high, low = (int(part) for part in inner.split(":"))
-            if low > 0:
-                replacement = "%d:%d" % (high - 1, low - 1)
-            else:
-                replacement = "%d:%d" % (high + 1, low + 1)
+            step = -1 if low > 0 else 1
+            replacement = "%d:%d" % (high + step, low + step)
         else:
             continue
         return code[:match.start(1)] + replacement + code[match.end(1):]
@@ -733,42 +586,22 @@ def neighbour_select(code, source):
 
 def stuck_at_zero(code, source):
     split = assignment_split(code)
-    if not split:
+    if (not split or not split[1].rstrip().endswith(";") or not source.single_bit(split[2])
+            or split[1].strip().rstrip(";").strip() in ("1'b0", "0")):
         return None
-    left, right, target, _ = split
-    if not right.rstrip().endswith(";"):
-        return None
-    if not source.single_bit(target):
-        return None
-    if right.strip().rstrip(";").strip() in ("1'b0", "0"):
-        return None
-    return left + "1'b0;"
-
-
-OPERATOR_FUNCTIONS = {
-    "invert_condition": invert_condition,
-    "swap_and_or": swap_and_or,
-    "swap_equality": swap_equality,
-    "shift_relation": shift_relation,
-    "constant_off_by_one": constant_off_by_one,
-    "swap_operands": swap_operands,
-    "drop_term": drop_term,
-    "neighbour_select": neighbour_select,
-    "stuck_at_zero": stuck_at_zero,
-}
+    return split[0] + "1'b0;"
 
 
 def mutate(source, number, seed):
     """First applicable operator in this line's seeded order."""
     line = source.lines[number - 1]
     code = strip_comment(line)
-    comment = line[len(code):]
     order = list(OPERATORS)
     random.Random("%s/%s:%d" % (seed, source.relative, number)).shuffle(order)
     for operator in order:
-        new = OPERATOR_FUNCTIONS[operator](code, source)
+        new = globals()[operator](code, source)
         if new is not None and new != code:
-            return operator, new + comment
+            return operator, new + line[len(code):]
     return None, None
 
 
@@ -818,13 +651,8 @@ def choose_test(unit, kind, text, in_reset):
     if in_reset and unit in RESET_UNITS:
         return RESET_TEST
     for rule_unit, rule_class, pattern, test in TEST_RULES:
-        if rule_unit is not None and rule_unit != unit:
-            continue
-        if rule_class is not None and rule_class != kind:
-            continue
-        if pattern is not None and not re.search(pattern, text):
-            continue
-        return test
+        if rule_unit in (None, unit) and rule_class in (None, kind) and (pattern is None or re.search(pattern, text)):
+            return test
     raise ValueError("no test rule for %s %s" % (unit, kind))
 
 
@@ -834,67 +662,43 @@ def choose_test(unit, kind, text, in_reset):
 def random_source(seed, path, size=1 << 20):
     """Byte stream for shuf --random-source, from SHA-256 in counter mode."""
     with open(path, "wb") as stream:
-        counter = 0
-        written = 0
-        while written < size:
-            block = hashlib.sha256(("%s:%d" % (seed, counter)).encode()).digest()
-            stream.write(block)
-            written += len(block)
-            counter += 1
-
-
-def collect(root):
-    sources = {}
-    rows = []
-    for path in sorted((root / "rtl").glob(FILE_PATTERN)):
-        if path.name in EXCLUDED_FILES or path.name.startswith(EXCLUDED_PREFIXES):
-            continue
-        source = Source(path)
-        sources[source.relative] = source
-        for number, kind, in_reset in source.candidates():
-            rows.append((source.relative, number, source.unit, kind, in_reset))
-    return sources, rows
+        for counter in range((size + 31) // 32):
+            stream.write(hashlib.sha256(("%s:%d" % (seed, counter)).encode()).digest())
 
 
 def read_table(path):
-    rows = []
     if not path.exists():
-        return rows
-    for line in path.read_text().splitlines():
-        if not line or line.startswith("#"):
-            continue
-        fields = line.split("\t")
-        if fields[0] == "id":
-            continue
-        rows.append(dict(zip(COLUMNS, fields)))
-    return rows
+        return []
+    return [dict(zip(COLUMNS, line.split("\t"))) for line in path.read_text().splitlines()
+            if line and not line.startswith("#") and line.split("\t")[0] != "id"]
 
 
 def draw(seed, count, root, candidates_path=None, taken=(), first_id=1, log=sys.stderr, only_class=None):
-    sources, candidates = collect(root)
+    sources, candidates = {}, []
+    for path in sorted((root / "rtl").glob(FILE_PATTERN)):
+        if path.name not in EXCLUDED_FILES and not path.name.startswith(EXCLUDED_PREFIXES):
+            source = sources.setdefault("rtl/" + path.name, Source(path))
+            candidates += [(source.relative, number, source.unit, kind, in_reset)
+                           for number, kind, in_reset in source.candidates()]
     if candidates_path:
         with open(candidates_path, "w") as stream:
             for relative, number, unit, kind, in_reset in candidates:
-                stream.write("%s:%d\t%s\t%s\t%s\t%s\n" % (relative, number, unit, kind,
-                                                          "reset" if in_reset else "-",
+                stream.write("%s:%d\t%s\t%s\t%s\t%s\n" % (relative, number, unit, kind, "reset" if in_reset else "-",
                                                           sources[relative].lines[number - 1].strip()))
     lookup = {"%s:%d" % (row[0], row[1]): row for row in candidates}
     with tempfile.TemporaryDirectory() as folder:
-        source_path = os.path.join(folder, "random_source")
-        list_path = os.path.join(folder, "lines")
+        source_path, list_path = os.path.join(folder, "random_source"), os.path.join(folder, "lines")
         random_source(seed, source_path)
         with open(list_path, "w") as stream:
-            stream.write("".join("%s:%d\n" % (row[0], row[1]) for row in candidates))
+            stream.write("".join("%s\n" % key for key in lookup))
         shuffled = subprocess.run(["shuf", "--random-source=" + source_path, list_path],
                                   check=True, capture_output=True, text=True).stdout.split()
 
-    per_class = count // 2
+    # A later draw of one class keeps the half split of the table
+    per_class = count if only_class else count // 2
     class_count = {"control": 0, "data": 0}
-    if only_class is not None:
-        # A later draw that replaces rows of one class keeps the half split
-        per_class = count
-        class_count = {"control": count, "data": count}
-        class_count[only_class] = 0
+    if only_class:
+        class_count = {kind: 0 if kind == only_class else count for kind in class_count}
     unit_count = {unit: 0 for unit in UNITS + ("ram",)}
     for row in taken:
         unit = unit_of(pathlib.PurePath(row["file"]).name)
@@ -904,18 +708,12 @@ def draw(seed, count, root, candidates_path=None, taken=(), first_id=1, log=sys.
     for key in shuffled:
         if len(drawn) == count:
             break
-        if key in taken_lines:
-            continue
         relative, number, unit, kind, in_reset = lookup[key]
-        if class_count[kind] >= per_class:
+        if (key in taken_lines or class_count[kind] >= per_class
+                or unit_count[unit] >= (RAM_MAXIMUM if unit == "ram" else UNIT_MAXIMUM)):
             continue
-        limit = RAM_MAXIMUM if unit == "ram" else UNIT_MAXIMUM
-        if unit_count[unit] >= limit:
-            continue
-        after = dict(unit_count)
-        after[unit] += 1
-        need = sum(max(0, UNIT_MINIMUM - after[name]) for name in UNITS)
-        if only_class is None and need > count - len(drawn) - 1:
+        after = dict(unit_count, **{unit: unit_count[unit] + 1})
+        if only_class is None and sum(max(0, UNIT_MINIMUM - after[name]) for name in UNITS) > count - len(drawn) - 1:
             continue
         source = sources[relative]
         operator, new = mutate(source, number, seed)
@@ -923,19 +721,11 @@ def draw(seed, count, root, candidates_path=None, taken=(), first_id=1, log=sys.
             log.write("draw: %s redrawn, no operator applies: %s\n" % (key, source.lines[number - 1].strip()))
             continue
         old = source.lines[number - 1]
-        test = choose_test(unit, kind, old, in_reset)
         class_count[kind] += 1
         unit_count[unit] += 1
-        drawn.append({
-            "id": "%s%02d" % (ID_PREFIX, first_id + len(drawn)),
-            "file": relative,
-            "line": str(number),
-            "class": kind,
-            "operator": operator,
-            "old": old,
-            "new": new,
-            "test": test,
-        })
+        drawn.append({"id": "%s%02d" % (ID_PREFIX, first_id + len(drawn)), "file": relative, "line": str(number),
+                      "class": kind, "operator": operator, "old": old, "new": new,
+                      "test": choose_test(unit, kind, old, in_reset)})
     if len(drawn) < count:
         raise SystemExit("draw: only %d of %d lines drawn" % (len(drawn), count))
     return drawn
@@ -960,19 +750,18 @@ def main():
     arguments = parser.parse_args()
 
     if arguments.check:
-        committed = {row["id"]: row for row in read_table(TABLE)}
-        drawn = draw(SEED, COUNT, ROOT, arguments.candidates)
         # Rows that did not build have left the table. A row's test may be
         # changed after a run, the drawn mutant may not.
-        kept = [row for row in drawn if row["id"] in committed]
-        first = [committed[row["id"]] for row in kept]
+        committed = {row["id"]: row for row in read_table(TABLE)}
+        drawn = draw(SEED, COUNT, ROOT, arguments.candidates)
         for row in drawn:
             if row["id"] not in committed:
                 print("draw: %s of the first draw has left the table" % row["id"])
-        if format_rows(first, DRAWN_COLUMNS) != format_rows(kept, DRAWN_COLUMNS):
+        drawn = [row for row in drawn if row["id"] in committed]
+        first = [committed[row["id"]] for row in drawn]
+        if format_rows(first, DRAWN_COLUMNS) != format_rows(drawn, DRAWN_COLUMNS):
             print("draw: committed table differs from the draw of seed %s" % SEED)
             return 1
-        drawn = kept
         for row, fresh in zip(first, drawn):
             if row["test"] != fresh["test"]:
                 print("draw: %s runs %s, the draw chose %s" % (row["id"], row["test"], fresh["test"]))
@@ -980,16 +769,13 @@ def main():
         return 0
 
     existing = read_table(arguments.output) if arguments.add else []
-    for row in existing:
-        if "\t" in row["old"] or "\t" in row["new"]:
-            raise SystemExit("draw: tab in table text")
+    if any("\t" in row["old"] or "\t" in row["new"] for row in existing):
+        raise SystemExit("draw: tab in table text")
     first_id = max([int(row["id"][len(ID_PREFIX):]) for row in existing] + [0]) + 1
     drawn = draw(arguments.seed, arguments.count, ROOT, arguments.candidates, taken=existing,
                  first_id=first_id, only_class=arguments.only_class)
     with open(arguments.output, "w") as stream:
-        stream.write(HEADER)
-        stream.write("\t".join(COLUMNS) + "\n")
-        stream.write(format_rows(existing + drawn))
+        stream.write(HEADER + "\t".join(COLUMNS) + "\n" + format_rows(existing + drawn))
     for row in drawn:
         print("%s %-22s %5s %-7s %-19s %s" % (row["id"], row["file"], row["line"], row["class"], row["operator"],
                                               row["test"]))
