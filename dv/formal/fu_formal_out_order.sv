@@ -5,7 +5,8 @@
 
 module fu_formal_out_order #(
     parameter CANDIDATES  = 2,
-    parameter CHECK_WORDS = 1
+    parameter CHECK_WORDS = 1,
+    parameter COVER_TRACE = 0
 ) (
     input wire        clk,
     input wire        rst_n,
@@ -600,5 +601,40 @@ module fu_formal_out_order #(
       end
     end
   endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Reached in the cover run
+  // ---------------------------------------------------------------------------
+  // The cover run keeps reset released and starts the first event in cycle 1,
+  // so that a drop falls within its depth.
+  reg second_cycle = 1'b0;
+  reg dropped_seen;
+
+  always @(posedge clk) begin
+    second_cycle <= first_cycle;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_seen <= 1'b0;
+    end else begin
+      dropped_seen <= dropped_seen | out_dropped;
+    end
+  end
+
+  always @(*) begin
+    if (COVER_TRACE && !first_cycle) begin
+      assume (rst_n);
+      assume (started != 0 || sort_start == second_cycle);
+    end
+  end
+
+  always @(*) begin
+    if (!first_cycle && rst_n) begin
+      c_drop : cover (out_dropped);
+      c_late_present : cover (presenting && last_handshake_q && head_age > head_schedule);
+      c_emit_after_drop : cover (dropped_seen && out_emitted);
+    end
+  end
 
 endmodule

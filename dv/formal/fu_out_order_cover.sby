@@ -1,17 +1,18 @@
 # =============================================================================
-# fu_out_drop.sby
-# Output event order across a drop or a late header, bounded
+# fu_out_order_cover.sby
+# Drops and late headers reached on the order harness
 # =============================================================================
 [options]
-mode bmc
+mode cover
 depth 120
+skip 113
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang --allow-use-before-declare -I . fu_ram_1r1w.v fu_out.v fu_formal_out_drop.sv --top fu_formal_out_drop
-prep -top fu_formal_out_drop
+read_slang --allow-use-before-declare -I . fu_ram_1r1w.v fu_out.v fu_formal_out_order.sv --top fu_formal_out_order -G CHECK_WORDS=0 -G COVER_TRACE=1
+prep -top fu_formal_out_order
 memory_map
 opt -fast
 
@@ -24,4 +25,4 @@ rtl/include/fu_fields.vh
 rtl/include/fu_descriptor.vh
 rtl/include/fu_schedule.vh
 rtl/include/fu_csr_map.vh
-dv/formal/fu_formal_out_drop.sv
+dv/formal/fu_formal_out_order.sv
