@@ -188,13 +188,15 @@ H0    t + 3  Selection, weight, forwarding compare, read of the word from the fi
 H1    t + 4  Base word, lane add with saturation, write of the whole word with the edge ending H1
 ===== ====== =======================================================================================
 
-A track is selected when quality >= QUALITY_MIN and pT >= PT_MIN. Its weight min(pT, PT_CAP) >> 1 is clamped to 4,096 before it is registered, because any weight of 4,096 or more saturates every bin in the same way. The add is 13 bits wide, and a carry into bit 12 writes 4,095 and sets the bank's saturation flag.
+A track is selected when quality >= QUALITY_MIN and pT >= PT_MIN. Its weight min(pT, PT_CAP) >> 1 equals min(pT >> 1, PT_CAP >> 1), and any weight of 4,096 or more saturates every bin in the same way. PT_CAP >> 1 is therefore clamped to 4,096 first, and the track compares only its own 13-bit pT >> 1 with it before the weight is registered. The add is 13 bits wide, and a carry into bit 12 writes 4,095 and sets the bank's saturation flag.
 
 The RAM is not read at the address that it writes in the same cycle, because the read-during-write result of the macro is undefined. When the track in H0 hits the bank and word of the track in H1, its RAM read is dropped, and in H1 it takes its base word from a forwarding register that holds the word written in the cycle before. Tracks two or more cycles apart read the RAM after the earlier write has landed, so one register is enough. Otherwise the base word is the RAM data when the word's touched bit is set and zero when it is clear. The last track of an event is in H0 at C + 3 at the latest, so its write lands with the edge ending C + 4, two cycles before the first merge read.
 
-Every bank has 52 touched bits in flops, reset to zero, and one saturation flag. A write sets the touched bit of its word. A header in H0 clears the touched bits and the flag of the bank ``in_fill_bank`` with the edge ending H0. A track of the same bank in H1 in that cycle belongs to the frame that the header ends, and its write, touched bit and flag are dropped. A track of the other bank lands, because the accept edge flipped the bank between the two frames. No track of the old frame can follow its header, and no track is in H1 in the cycle after a header, so the forwarding register needs no clear.
+The forwarding register and the fields of the track in H1 load in every cycle, without an enable. The fields are used only while ``op_valid_h1`` is set, and the forwarding register only after a hit, whose write in the cycle before is never cancelled because a header and a track never share a cycle.
 
-The merge reads through the read port of the bank that it names. By the schedule it never reads the fill bank, so the read address of a bank is the track's word while the bank is filled and the merge word otherwise. The touched bit of the merge word and the bank are registered with the read, and ``hist_read_data`` is the RAM data of that bank in the next cycle, or zero for a word that is not touched. Every use of RAM data is in the cycle after its read, so the unit does not rely on the read data holding. The registers of one instance are listed below.
+Every bank has 52 touched bits in flops, reset to zero, and one saturation flag. A write sets the touched bit of its word through a row and column decode of the word (seven rows of eight words). A header in H0 clears the touched bits and the flag of the bank ``in_fill_bank`` with the edge ending H0. A track of the same bank in H1 in that cycle belongs to the frame that the header ends, and its write, touched bit and flag are dropped. A dropped write sets no touched bit, so the clear needs no priority over the set. A track of the other bank lands, because the accept edge flipped the bank between the two frames. No track of the old frame can follow its header, and no track is in H1 in the cycle after a header, so the forwarding register needs no clear.
+
+The merge reads through the read port of the bank that it names. By the schedule it never reads the fill bank, so the read address of a bank is the track's word while the bank is filled and the merge word otherwise. Each bank looks up the touched bit at its read address and registers it with the read, once as a track read and once as a merge read. The edge that ends a track's read cannot change that bit, because a write of the same word is a hit and a clear comes only with a header. In the next cycle these four bits select the RAM data with the touched mask applied, so each port takes the AND-OR of the two banks and an untouched word gives zero. The base word is the OR of that track read and the forwarding register, which never both apply, and ``hist_read_data`` is the merge read, zero in a cycle after no merge read. Every use of RAM data is in the cycle after its read, so the unit does not rely on the read data holding. The registers of one instance are listed below.
 
 ==================================================== ====
 Registers                                            Bits
@@ -203,8 +205,8 @@ Touched bits of two banks                            104
 Saturation flags                                     2
 H1 track (valid, forward, bank, word, lane, weight)  25
 Forwarding word                                      60
-Merge read bank and touched bit                      2
-Total                                                193
+Touched bits of the reads, two per bank              4
+Total                                                195
 ==================================================== ====
 
 The banks are built with READ_HOLD set to zero, so the RAM wrapper adds no read-data hold register to the macros.

@@ -40,15 +40,23 @@ module fu_vtx_hist (
   // ---------------------------------------------------------------------------
   wire select_h0 = in_hist_object & (in_hist_quality >= csr_quality_min)
                  & (in_hist_pt >= csr_pt_min);
-  wire [VTX_WEIGHT_WIDTH-1:0] weight_h0 = (in_hist_pt < csr_pt_cap) ? in_hist_pt[VTX_PT_WIDTH-1:1]
-                                                                   : csr_pt_cap[VTX_PT_WIDTH-1:1];
 
-  // A weight above 4,096 saturates any bin as 4,096 does, so the add stage
-  // carries 13 bits.
-  wire weight_large_h0 = |weight_h0[VTX_WEIGHT_WIDTH-1:VTX_PARTIAL_WIDTH];
-  wire [VTX_PARTIAL_WIDTH-1:0] weight_low_h0 = weight_h0[VTX_PARTIAL_WIDTH-1:0];
-  wire [INCREMENT_WIDTH-1:0] increment_h0 = weight_large_h0 ? INCREMENT_LIMIT
-                                                            : {1'b0, weight_low_h0};
+  // The weight min(pT, PT_CAP) >> 1 is min(pT >> 1, PT_CAP >> 1). A weight
+  // above 4,096 saturates any bin as 4,096 does, so the cap is clamped to
+  // 4,096 first and the add stage carries 13 bits.
+  wire [VTX_WEIGHT_WIDTH-1:0] cap_weight = csr_pt_cap[VTX_PT_WIDTH-1:1];
+  // Bit 0 of PT_CAP drops out with the shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cap_unused = csr_pt_cap[0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire cap_large = |cap_weight[VTX_WEIGHT_WIDTH-1:VTX_PARTIAL_WIDTH];
+  wire [INCREMENT_WIDTH-1:0] cap_increment = cap_large ? INCREMENT_LIMIT
+                                                       : {1'b0, cap_weight[VTX_PARTIAL_WIDTH-1:0]};
+  wire [VTX_WEIGHT_WIDTH-1:0] pt_weight_h0 = in_hist_pt[VTX_PT_WIDTH-1:1];
+  wire pt_below_cap_h0 = ~|pt_weight_h0[VTX_WEIGHT_WIDTH-1:INCREMENT_WIDTH]
+                       & (pt_weight_h0[INCREMENT_WIDTH-1:0] < cap_increment);
+  wire [INCREMENT_WIDTH-1:0] increment_h0 = pt_below_cap_h0 ? pt_weight_h0[INCREMENT_WIDTH-1:0]
+                                                            : cap_increment;
 
   // ---------------------------------------------------------------------------
   // Read stage (H0)
@@ -75,20 +83,18 @@ module fu_vtx_hist (
     end
   end
 
+  // The fields load in every cycle and are used only with op_valid_h1.
   always @(posedge clk) begin
-    if (select_h0) begin
-      op_bank_h1      <= in_fill_bank;
-      op_word_h1      <= in_hist_word;
-      op_lane_h1      <= in_hist_lane;
-      op_increment_h1 <= increment_h0;
-    end
+    op_bank_h1      <= in_fill_bank;
+    op_word_h1      <= in_hist_word;
+    op_lane_h1      <= in_hist_lane;
+    op_increment_h1 <= increment_h0;
   end
 
   // ---------------------------------------------------------------------------
   // Modify and write stage (H1)
   // ---------------------------------------------------------------------------
   wire [VTX_HIST_WORD_WIDTH-1:0] ram_word_h1;
-  wire touched_h1;
   reg [VTX_HIST_WORD_WIDTH-1:0] forward_word;
   reg [VTX_PARTIAL_WIDTH-1:0] old_bin_h1;
   reg [VTX_HIST_WORD_WIDTH-1:0] write_word_h1;
@@ -96,9 +102,9 @@ module fu_vtx_hist (
   integer read_lane;
   integer write_lane;
 
-  wire [VTX_HIST_WORD_WIDTH-1:0] base_word_h1 = op_forward_h1 ? forward_word
-                                              : touched_h1 ? ram_word_h1
-                                              : {VTX_HIST_WORD_WIDTH{1'b0}};
+  // A forwarded op has no RAM read, so the two terms never overlap.
+  wire [VTX_HIST_WORD_WIDTH-1:0] base_word_h1 = (forward_word & {VTX_HIST_WORD_WIDTH{op_forward_h1}})
+                                              | ram_word_h1;
 
   genvar lane;
   generate
@@ -138,47 +144,96 @@ module fu_vtx_hist (
   wire cancel_h1 = clear_h0 & (in_fill_bank == op_bank_h1);
   wire write_h1 = op_valid_h1 & ~cancel_h1;
 
+  // The forwarding register loads in every cycle. It is used only after a
+  // hit, and the write that the hit follows is never cancelled, because a
+  // header and a track never share a cycle.
   always @(posedge clk) begin
-    if (write_h1) begin
-      forward_word <= write_word_h1;
-    end
+    forward_word <= write_word_h1;
   end
 
   // ---------------------------------------------------------------------------
   // Banks, touched bits and saturation flags
   // ---------------------------------------------------------------------------
-  wire [VTX_HIST_WORD_WIDTH-1:0] bank_read_data[0:VTX_BANKS-1];
-  wire [     VTX_HIST_WORDS-1:0] bank_touched  [0:VTX_BANKS-1];
+  localparam COLUMN_WIDTH = 3;
+  localparam ROW_WIDTH = VTX_HIST_ADDRESS_WIDTH - COLUMN_WIDTH;
+  localparam WORD_COLUMNS = 1 << COLUMN_WIDTH;
+  localparam WORD_ROWS = (VTX_HIST_WORDS + WORD_COLUMNS - 1) / WORD_COLUMNS;
+
+  wire [VTX_HIST_WORD_WIDTH-1:0] bank_read_data  [0:VTX_BANKS-1];
+  wire [     VTX_HIST_WORDS-1:0] bank_touched    [0:VTX_BANKS-1];
+  wire [          VTX_BANKS-1:0] rmw_touched_h1;
+  wire [          VTX_BANKS-1:0] merge_touched_q;
+  wire [          WORD_ROWS-1:0] word_row_h1;
+  wire [       WORD_COLUMNS-1:0] word_column_h1;
+
+  // Write word decode
+  genvar row;
+  genvar column;
+  generate
+    for (row = 0; row < WORD_ROWS; row = row + 1) begin : g_row
+      localparam [ROW_WIDTH-1:0] ROW_INDEX = row;
+      assign word_row_h1[row] = (op_word_h1[VTX_HIST_ADDRESS_WIDTH-1:COLUMN_WIDTH] == ROW_INDEX);
+    end
+    for (column = 0; column < WORD_COLUMNS; column = column + 1) begin : g_column
+      localparam [COLUMN_WIDTH-1:0] COLUMN_INDEX = column;
+      assign word_column_h1[column] = (op_word_h1[COLUMN_WIDTH-1:0] == COLUMN_INDEX);
+    end
+  endgenerate
 
   genvar bank;
+  genvar word;
   generate
     for (bank = 0; bank < VTX_BANKS; bank = bank + 1) begin : g_bank
       localparam BANK_INDEX = bank;
 
       reg [VTX_HIST_WORDS-1:0] touched;
       reg saturate;
+      reg rmw_touched;
+      reg merge_touched;
 
       wire bank_fill = (in_fill_bank == BANK_INDEX);
       wire bank_clear = clear_h0 & bank_fill;
       wire bank_merge = (merge_read_bank == BANK_INDEX);
       wire bank_write = write_h1 & (op_bank_h1 == BANK_INDEX);
-      wire bank_read = (rmw_read_h0 & bank_fill) | (merge_read_enable & bank_merge);
+      wire bank_rmw_read = rmw_read_h0 & bank_fill;
+      wire bank_merge_read = merge_read_enable & bank_merge;
+      wire bank_read = bank_rmw_read | bank_merge_read;
 
       // The merge never reads the fill bank, so the fill bank always takes
       // the track's word.
       wire [VTX_HIST_ADDRESS_WIDTH-1:0] bank_read_address = bank_fill ? in_hist_word
                                                                       : merge_read_word;
 
+      // Touched bits
+      wire [WORD_ROWS-1:0] bank_row_write = word_row_h1 & {WORD_ROWS{bank_write}};
+      wire [VTX_HIST_WORDS-1:0] bank_set;
+
+      for (word = 0; word < VTX_HIST_WORDS; word = word + 1) begin : g_word
+        assign bank_set[word] = bank_row_write[word/WORD_COLUMNS]
+                              & word_column_h1[word%WORD_COLUMNS];
+      end
+
+      // A cancelled write never sets a bit, so the clear needs no priority.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           touched  <= {VTX_HIST_WORDS{1'b0}};
           saturate <= 1'b0;
-        end else if (bank_clear) begin
-          touched  <= {VTX_HIST_WORDS{1'b0}};
-          saturate <= 1'b0;
-        end else if (bank_write) begin
-          touched[op_word_h1] <= 1'b1;
-          saturate            <= saturate | saturated_h1;
+        end else begin
+          touched  <= (touched & {VTX_HIST_WORDS{~bank_clear}}) | bank_set;
+          saturate <= (saturate & ~bank_clear) | (saturated_h1 & bank_write);
+        end
+      end
+
+      // The touched bit of the word read is registered with the read. The
+      // edge that ends the read cannot change it for a track, because a write
+      // of the same word is a hit and a clear comes with a header.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rmw_touched   <= 1'b0;
+          merge_touched <= 1'b0;
+        end else begin
+          rmw_touched   <= bank_rmw_read & bank_touched[bank][bank_read_address];
+          merge_touched <= bank_merge_read & bank_touched[bank][bank_read_address];
         end
       end
 
@@ -197,31 +252,21 @@ module fu_vtx_hist (
           .read_data    (bank_read_data[bank])
       );
 
-      assign bank_touched[bank]  = touched;
-      assign hist_saturate[bank] = saturate;
+      assign bank_touched[bank]    = touched;
+      assign rmw_touched_h1[bank]  = rmw_touched;
+      assign merge_touched_q[bank] = merge_touched;
+      assign hist_saturate[bank]   = saturate;
     end
   endgenerate
 
-  assign ram_word_h1 = bank_read_data[op_bank_h1];
-  assign touched_h1  = bank_touched[op_bank_h1][op_word_h1];
-
   // ---------------------------------------------------------------------------
-  // Merge read port
+  // Bank select with the touched mask
   // ---------------------------------------------------------------------------
-  reg merge_bank_q;
-  reg merge_touched_q;
+  // Each port reads at most one bank, and an untouched word reads as zero.
+  assign ram_word_h1 = (bank_read_data[0] & {VTX_HIST_WORD_WIDTH{rmw_touched_h1[0]}})
+                     | (bank_read_data[1] & {VTX_HIST_WORD_WIDTH{rmw_touched_h1[1]}});
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      merge_bank_q    <= 1'b0;
-      merge_touched_q <= 1'b0;
-    end else if (merge_read_enable) begin
-      merge_bank_q    <= merge_read_bank;
-      merge_touched_q <= bank_touched[merge_read_bank][merge_read_word];
-    end
-  end
-
-  assign hist_read_data = merge_touched_q ? bank_read_data[merge_bank_q]
-                                          : {VTX_HIST_WORD_WIDTH{1'b0}};
+  assign hist_read_data = (bank_read_data[0] & {VTX_HIST_WORD_WIDTH{merge_touched_q[0]}})
+                        | (bank_read_data[1] & {VTX_HIST_WORD_WIDTH{merge_touched_q[1]}});
 
 endmodule

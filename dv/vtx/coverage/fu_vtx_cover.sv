@@ -111,10 +111,10 @@ module fu_vtx_hist_cover (
     input wire [VTX_HIST_ADDRESS_WIDTH-1:0] in_hist_word,
     input wire [          VTX_PT_WIDTH-1:0] in_hist_pt,
     input wire [          VTX_PT_WIDTH-1:0] csr_pt_cap,
-    input wire                              weight_large_h0,
+    input wire [       VTX_PARTIAL_WIDTH:0] increment_h0,
     input wire                              op_valid_h1,
     input wire                              op_forward_h1,
-    input wire                              touched_h1,
+    input wire [             VTX_BANKS-1:0] rmw_touched_h1,
     input wire                              clear_h0,
     input wire                              cancel_h1,
     input wire                              write_h1,
@@ -133,7 +133,7 @@ module fu_vtx_hist_cover (
 
   // Touched word read back
   c_hist_read_touched :
-  cover property (@(posedge clk) disable iff (!rst_n) op_valid_h1 && !op_forward_h1 && touched_h1);
+  cover property (@(posedge clk) disable iff (!rst_n) op_valid_h1 && !op_forward_h1 && |rmw_touched_h1);
 
   // Header cancels a write
   c_hist_cancel :
@@ -153,7 +153,7 @@ module fu_vtx_hist_cover (
 
   // Weight of 4,096 or more
   c_hist_weight_large :
-  cover property (@(posedge clk) disable iff (!rst_n) select_h0 && weight_large_h0);
+  cover property (@(posedge clk) disable iff (!rst_n) select_h0 && increment_h0[VTX_PARTIAL_WIDTH]);
 
   // Track in the last word
   c_hist_last_word :

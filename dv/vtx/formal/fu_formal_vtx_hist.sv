@@ -289,7 +289,7 @@ module fu_formal_vtx_hist (
       a_forward :
       assert (!tracked_word_h1 || !u_hist.op_forward_h1 || forward_bin == stored_op_bin);
       a_op_read :
-      assert (!tracked_word_h1 || u_hist.op_forward_h1 || !u_hist.touched_h1
+      assert (!tracked_word_h1 || u_hist.op_forward_h1 || !(|u_hist.rmw_touched_h1)
           || op_read_bin == stored_op_bin);
     end
   end
