@@ -188,7 +188,7 @@ H0    t + 3  Selection, weight, forwarding compare, read of the word from the fi
 H1    t + 4  Base word, lane add with saturation, write of the whole word with the edge ending H1
 ===== ====== =======================================================================================
 
-A track is selected when quality >= QUALITY_MIN and pT >= PT_MIN. Its weight min(pT, PT_CAP) >> 1 equals min(pT >> 1, PT_CAP >> 1), and any weight of 4,096 or more saturates every bin in the same way. PT_CAP >> 1 is therefore clamped to 4,096 first, and the track compares only its own 13-bit pT >> 1 with it before the weight is registered. The add is 13 bits wide, and a carry into bit 12 writes 4,095 and sets the bank's saturation flag.
+A track is selected when quality >= QUALITY_MIN and pT >= PT_MIN. Its weight min(pT, PT_CAP) >> 1 equals min(pT >> 1, PT_CAP >> 1), and any weight of 4,096 or more saturates every bin in the same way. PT_CAP >> 1 is therefore clamped to 4,096 first, so the comparison with pT >> 1 takes 13 bits and a test of the two bits above them, and the result is registered as the weight. The add is 13 bits wide, and a carry into bit 12 writes 4,095 and sets the bank's saturation flag.
 
 The RAM is not read at the address that it writes in the same cycle, because the read-during-write result of the macro is undefined. When the track in H0 hits the bank and word of the track in H1, its RAM read is dropped, and in H1 it takes its base word from a forwarding register that holds the word written in the cycle before. Tracks two or more cycles apart read the RAM after the earlier write has landed, so one register is enough. Otherwise the base word is the RAM data when the word's touched bit is set and zero when it is clear. The last track of an event is in H0 at C + 3 at the latest, so its write lands with the edge ending C + 4, two cycles before the first merge read.
 
