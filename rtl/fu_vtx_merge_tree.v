@@ -1,6 +1,6 @@
 // =============================================================================
 // fu_vtx_merge_tree.v
-// Pipelined adder tree over the partial bins
+// Carry-save adder tree over the partial bins
 // =============================================================================
 
 module fu_vtx_merge_tree #(
@@ -14,77 +14,133 @@ module fu_vtx_merge_tree #(
     tree_sum
 );
 
-  // The first register follows the second adder level, the second the root,
-  // and delay registers on the root pad the tree to LATENCY cycles. Every
-  // node of level l is INPUT_WIDTH + l bits wide, which holds the sum of its
-  // 2^l inputs.
-  localparam LEVELS = $clog2(INPUTS);
-  localparam SPLIT_LEVEL = 2;
-  localparam STAGES = (LEVELS > SPLIT_LEVEL) ? 2 : ((LEVELS > 0) ? 1 : 0);
-  localparam PAD_STAGES = LATENCY - STAGES;
-  localparam ROOT_WIDTH = INPUT_WIDTH + LEVELS;
+  // Every vector is ROOT_WIDTH bits wide and the carries out of its top bit
+  // are dropped. The sum of all inputs fits ROOT_WIDTH bits, so the result
+  // modulo 2^ROOT_WIDTH is exact.
+  localparam ROOT_WIDTH = INPUT_WIDTH + $clog2(INPUTS);
+
+  // Vectors left after the given number of compressor levels
+  function integer vector_count;
+    input integer levels;
+    integer level;
+    begin
+      vector_count = INPUTS;
+      for (level = 0; level < levels; level = level + 1) begin
+        if (vector_count > 2) begin
+          vector_count = 2 * (vector_count / 3) + vector_count % 3;
+        end
+      end
+    end
+  endfunction
+
+  // Compressor levels that bring the given number of vectors down to two
+  function integer level_count;
+    input integer vectors;
+    integer count;
+    integer level;
+    begin
+      count = vectors;
+      level_count = 0;
+      for (level = 0; level < vectors; level = level + 1) begin
+        if (count > 2) begin
+          count = 2 * (count / 3) + count % 3;
+          level_count = level_count + 1;
+        end
+      end
+    end
+  endfunction
+
+  localparam LEVELS = level_count(INPUTS);
+  localparam ROOT_VECTORS = vector_count(LEVELS);
 
   input wire clk;
   input wire [INPUTS*INPUT_WIDTH-1:0] tree_addends;
   output wire [OUTPUT_WIDTH-1:0] tree_sum;
 
   // ---------------------------------------------------------------------------
-  // Adder levels
+  // Compressor levels
   // ---------------------------------------------------------------------------
+  // A level takes the vectors in threes through 3:2 compressors and passes
+  // the one or two vectors left over to the next level.
   genvar level;
-  genvar node;
+  genvar vector;
   genvar pad;
   generate
     for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
-      localparam NODES = (INPUTS + (1 << level) - 1) >> level;
-      localparam WIDTH = INPUT_WIDTH + level;
-      wire [NODES*WIDTH-1:0] level_sum;
+      localparam VECTORS = vector_count(level);
+      wire [VECTORS*ROOT_WIDTH-1:0] level_vectors;
 
       if (level == 0) begin : g_inputs
-        assign level_sum = tree_addends;
-      end else begin : g_add
-        localparam PREVIOUS = (INPUTS + (1 << (level - 1)) - 1) >> (level - 1);
-        localparam PREVIOUS_WIDTH = WIDTH - 1;
-        localparam REGISTERED = (level == SPLIT_LEVEL) || (level == LEVELS);
-        wire [NODES*WIDTH-1:0] node_sum;
-
-        for (node = 0; node < NODES; node = node + 1) begin : g_node
-          wire [PREVIOUS_WIDTH-1:0] left_sum =
-              g_level[level-1].level_sum[2*node*PREVIOUS_WIDTH+:PREVIOUS_WIDTH];
-
-          if (2 * node + 1 < PREVIOUS) begin : g_pair
-            wire [PREVIOUS_WIDTH-1:0] right_sum =
-                g_level[level-1].level_sum[(2*node+1)*PREVIOUS_WIDTH+:PREVIOUS_WIDTH];
-            assign node_sum[node*WIDTH+:WIDTH] = {1'b0, left_sum} + {1'b0, right_sum};
-          end else begin : g_single
-            assign node_sum[node*WIDTH+:WIDTH] = {1'b0, left_sum};
+        for (vector = 0; vector < INPUTS; vector = vector + 1) begin : g_extend
+          if (ROOT_WIDTH > INPUT_WIDTH) begin : g_wide
+            assign level_vectors[vector*ROOT_WIDTH+:ROOT_WIDTH] = {
+              {(ROOT_WIDTH - INPUT_WIDTH) {1'b0}}, tree_addends[vector*INPUT_WIDTH+:INPUT_WIDTH]
+            };
+          end else begin : g_same
+            assign level_vectors[vector*ROOT_WIDTH+:ROOT_WIDTH] =
+                tree_addends[vector*INPUT_WIDTH+:INPUT_WIDTH];
           end
         end
+      end else begin : g_compress
+        localparam PREVIOUS = vector_count(level - 1);
+        localparam COMPRESSORS = PREVIOUS / 3;
+        localparam PASSED = PREVIOUS % 3;
 
-        if (REGISTERED) begin : g_register
-          reg [NODES*WIDTH-1:0] node_sum_q;
+        for (vector = 0; vector < COMPRESSORS; vector = vector + 1) begin : g_compressor
+          localparam FIRST = 3 * vector;
+          wire [ROOT_WIDTH-1:0] first = g_level[level-1].level_vectors[FIRST*ROOT_WIDTH+:ROOT_WIDTH];
+          wire [ROOT_WIDTH-1:0] second = g_level[level-1].level_vectors[(FIRST+1)*ROOT_WIDTH+:ROOT_WIDTH];
+          wire [ROOT_WIDTH-1:0] third = g_level[level-1].level_vectors[(FIRST+2)*ROOT_WIDTH+:ROOT_WIDTH];
+          wire [ROOT_WIDTH-2:0] carry = (first[ROOT_WIDTH-2:0] & second[ROOT_WIDTH-2:0])
+                                      | (first[ROOT_WIDTH-2:0] & third[ROOT_WIDTH-2:0])
+                                      | (second[ROOT_WIDTH-2:0] & third[ROOT_WIDTH-2:0]);
 
-          always @(posedge clk) begin
-            node_sum_q <= node_sum;
-          end
+          assign level_vectors[(2*vector)*ROOT_WIDTH+:ROOT_WIDTH]   = first ^ second ^ third;
+          assign level_vectors[(2*vector+1)*ROOT_WIDTH+:ROOT_WIDTH] = {carry, 1'b0};
+        end
 
-          assign level_sum = node_sum_q;
-        end else begin : g_direct
-          assign level_sum = node_sum;
+        for (vector = 0; vector < PASSED; vector = vector + 1) begin : g_pass
+          assign level_vectors[(2*COMPRESSORS+vector)*ROOT_WIDTH+:ROOT_WIDTH] =
+              g_level[level-1].level_vectors[(3*COMPRESSORS+vector)*ROOT_WIDTH+:ROOT_WIDTH];
         end
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Latency padding
+  // Carry-propagate adder
   // ---------------------------------------------------------------------------
+  wire [ROOT_WIDTH-1:0] root_sum;
+
   generate
-    for (pad = 0; pad <= PAD_STAGES; pad = pad + 1) begin : g_pad
+    if (ROOT_VECTORS == 2) begin : g_add
+      wire [ROOT_WIDTH-1:0] augend = g_level[LEVELS].level_vectors[ROOT_WIDTH-1:0];
+      wire [ROOT_WIDTH-1:0] addend = g_level[LEVELS].level_vectors[2*ROOT_WIDTH-1:ROOT_WIDTH];
+      wire [ROOT_WIDTH-1:0] carry;
+
+      assign carry[0] = 1'b0;
+      for (vector = 1; vector < ROOT_WIDTH; vector = vector + 1) begin : g_carry
+        assign carry[vector] = (augend[vector-1] & addend[vector-1])
+                             | (augend[vector-1] & carry[vector-1])
+                             | (addend[vector-1] & carry[vector-1]);
+      end
+      assign root_sum = augend ^ addend ^ carry;
+    end else begin : g_single
+      assign root_sum = g_level[LEVELS].level_vectors;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Output registers
+  // ---------------------------------------------------------------------------
+  // The whole tree settles in the cycle of the read data, and LATENCY
+  // registers on the root sum give the group cycle.
+  generate
+    for (pad = 0; pad <= LATENCY; pad = pad + 1) begin : g_pad
       wire [ROOT_WIDTH-1:0] pad_sum;
 
       if (pad == 0) begin : g_root
-        assign pad_sum = g_level[LEVELS].level_sum;
+        assign pad_sum = root_sum;
       end else begin : g_delay
         reg [ROOT_WIDTH-1:0] pad_sum_q;
 
@@ -97,9 +153,9 @@ module fu_vtx_merge_tree #(
     end
 
     if (OUTPUT_WIDTH > ROOT_WIDTH) begin : g_extend
-      assign tree_sum = {{(OUTPUT_WIDTH - ROOT_WIDTH) {1'b0}}, g_pad[PAD_STAGES].pad_sum};
+      assign tree_sum = {{(OUTPUT_WIDTH - ROOT_WIDTH) {1'b0}}, g_pad[LATENCY].pad_sum};
     end else begin : g_exact
-      assign tree_sum = g_pad[PAD_STAGES].pad_sum;
+      assign tree_sum = g_pad[LATENCY].pad_sum;
     end
   endgenerate
 
