@@ -50,16 +50,13 @@ module fu_vtx_peak #(
   localparam SOURCE_BINS = VTX_LANES + VTX_WINDOW_MAXIMUM - 1;
   localparam SOURCE_SUMS = VTX_LANES + VTX_WINDOW_MAXIMUM;
   localparam REACH_BINS_WIDTH = (VTX_WINDOW_MAXIMUM - 1) * VTX_GLOBAL_WIDTH;
-  localparam REACH_SUMS_WIDTH = VTX_WINDOW_MAXIMUM * VTX_SUM_WIDTH;
   localparam GROUP_POSITION_WIDTH = VTX_POSITION_WIDTH + 1;
-  localparam ENTRIES = VTX_LANES + 2;
-  localparam TOP0 = VTX_LANES;
-  localparam TOP1 = VTX_LANES + 1;
+  localparam POSITION_PAD = VTX_POSITION_WIDTH - VTX_LANE_WIDTH;
   localparam PHASE_WIDTH = 6;
 
   `include "fu_vtx_phase.vh"
 
-  localparam [ENTRIES-1:0] ONE_ENTRY = 1;
+  localparam [VTX_LANES-1:0] ONE_LANE = 1;
 
   // Group g is on the input in phase g. Its window sums are formed in phase
   // g + 1, the left half of the peak test runs in g + 2 and the right half,
@@ -71,6 +68,44 @@ module fu_vtx_peak #(
       VTX_PEAK_DONE_OFFSET - VTX_MERGE_GROUP_OFFSET - 1
   );
   localparam [GROUP_POSITION_WIDTH-1:0] BIN_COUNT = VTX_BINS;
+
+  // ---------------------------------------------------------------------------
+  // Ripple-carry arithmetic
+  // ---------------------------------------------------------------------------
+  // Sum comparison as the carry chain of a - b, one majority gate per bit.
+  // Synthesis maps a comparison operator to a larger parallel-prefix
+  // circuit, and these paths have time to spare. With tie set it gives
+  // a >= b, otherwise a > b.
+  function sum_above;
+    input [VTX_SUM_WIDTH-1:0] left;
+    input [VTX_SUM_WIDTH-1:0] right;
+    input tie;
+    integer bit_index;
+    begin
+      sum_above = tie;
+      for (bit_index = 0; bit_index < VTX_SUM_WIDTH; bit_index = bit_index + 1) begin
+        sum_above = (left[bit_index] & ~right[bit_index])
+                  | (left[bit_index] & sum_above)
+                  | (~right[bit_index] & sum_above);
+      end
+    end
+  endfunction
+
+  // Ripple-carry sum, the smallest adder, for paths with time to spare
+  function [VTX_SUM_WIDTH-1:0] sum_add;
+    input [VTX_SUM_WIDTH-1:0] left;
+    input [VTX_SUM_WIDTH-1:0] right;
+    integer bit_index;
+    reg carry;
+    begin
+      carry = 1'b0;
+      for (bit_index = 0; bit_index < VTX_SUM_WIDTH; bit_index = bit_index + 1) begin
+        sum_add[bit_index] = left[bit_index] ^ right[bit_index] ^ carry;
+        carry = (left[bit_index] & right[bit_index]) | (left[bit_index] & carry)
+              | (right[bit_index] & carry);
+      end
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Schedule
@@ -148,6 +183,23 @@ module fu_vtx_peak #(
   wire [GROUP_POSITION_WIDTH-1:0] sum_limit = BIN_COUNT - window_width;
   wire [SUMS_WIDTH-1:0] sums_new;
 
+  // Neighbouring bins are added in pairs that the lanes share. A window adds
+  // the pair or the single bin at p to the pair, the single bin or zero at
+  // p + 2, as W selects, so a W above 4 sums four bins.
+  wire [(SOURCE_BINS-1)*VTX_SUM_WIDTH-1:0] pair_sum;
+
+  generate
+    for (offset = 0; offset < SOURCE_BINS - 1; offset = offset + 1) begin : g_pair
+      wire [VTX_SUM_WIDTH-1:0] low_bin = {
+        2'b00, sum_source[offset*VTX_GLOBAL_WIDTH+:VTX_GLOBAL_WIDTH]
+      };
+      wire [VTX_SUM_WIDTH-1:0] high_bin = {
+        2'b00, sum_source[(offset+1)*VTX_GLOBAL_WIDTH+:VTX_GLOBAL_WIDTH]
+      };
+      assign pair_sum[offset*VTX_SUM_WIDTH+:VTX_SUM_WIDTH] = sum_add(low_bin, high_bin);
+    end
+  endgenerate
+
   // S(q) is zero for q outside 0 to 256 - W. Group 0 is preceded by the
   // zero group -1, and the windows above 256 - W are forced to zero, not
   // summed over bins 256 to 259.
@@ -156,16 +208,16 @@ module fu_vtx_peak #(
       localparam [GROUP_POSITION_WIDTH-1:0] LANE_OFFSET = lane;
       wire [GROUP_POSITION_WIDTH-1:0] position = sum_base + LANE_OFFSET;
       wire in_range = (phase != {PHASE_WIDTH{1'b0}}) & (position <= sum_limit);
-      wire [VTX_SUM_WIDTH-1:0] total;
-      wire [VTX_GLOBAL_WIDTH-1:0] bin0 = sum_source[lane*VTX_GLOBAL_WIDTH+:VTX_GLOBAL_WIDTH];
-      wire [VTX_GLOBAL_WIDTH-1:0] bin1 = sum_source[(lane+1)*VTX_GLOBAL_WIDTH+:VTX_GLOBAL_WIDTH];
-      wire [VTX_GLOBAL_WIDTH-1:0] bin2 = sum_source[(lane+2)*VTX_GLOBAL_WIDTH+:VTX_GLOBAL_WIDTH];
-      wire [VTX_GLOBAL_WIDTH-1:0] bin3 = sum_source[(lane+3)*VTX_GLOBAL_WIDTH+:VTX_GLOBAL_WIDTH];
+      wire [VTX_SUM_WIDTH-1:0] bin0 = {2'b00, sum_source[lane*VTX_GLOBAL_WIDTH+:VTX_GLOBAL_WIDTH]};
+      wire [VTX_SUM_WIDTH-1:0] bin2 = {
+        2'b00, sum_source[(lane+2)*VTX_GLOBAL_WIDTH+:VTX_GLOBAL_WIDTH]
+      };
+      wire [VTX_SUM_WIDTH-1:0] pair0 = pair_sum[lane*VTX_SUM_WIDTH+:VTX_SUM_WIDTH];
+      wire [VTX_SUM_WIDTH-1:0] pair2 = pair_sum[(lane+2)*VTX_SUM_WIDTH+:VTX_SUM_WIDTH];
+      wire [VTX_SUM_WIDTH-1:0] low_half = window_use[1] ? pair0 : (bin0 & {VTX_SUM_WIDTH{window_use[0]}});
+      wire [VTX_SUM_WIDTH-1:0] high_half = window_use[3] ? pair2 : (bin2 & {VTX_SUM_WIDTH{window_use[2]}});
+      wire [VTX_SUM_WIDTH-1:0] total = sum_add(low_half, high_half);
 
-      assign total = {2'b00, bin0 & {VTX_GLOBAL_WIDTH{window_use[0]}}}
-                   + {2'b00, bin1 & {VTX_GLOBAL_WIDTH{window_use[1]}}}
-                   + {2'b00, bin2 & {VTX_GLOBAL_WIDTH{window_use[2]}}}
-                   + {2'b00, bin3 & {VTX_GLOBAL_WIDTH{window_use[3]}}};
       assign sums_new[lane*VTX_SUM_WIDTH+:VTX_SUM_WIDTH] = in_range ? total : {VTX_SUM_WIDTH{1'b0}};
     end
   endgenerate
@@ -181,6 +233,10 @@ module fu_vtx_peak #(
   // ---------------------------------------------------------------------------
   // Peak test, left neighbours and minimum sum
   // ---------------------------------------------------------------------------
+  // One comparison S(b) > S(b - d) gives the left test of b at distance d
+  // and, inverted, the right test of b - d at distance d. A rise whose lower
+  // position lies in the same group is used by the right test one cycle on,
+  // so only those rises are registered.
   wire [SOURCE_SUMS*VTX_SUM_WIDTH-1:0] left_source = {sums_s1, sums_s2[SUMS_WIDTH-1:VTX_SUM_WIDTH]};
   wire [VTX_LANES-1:0] left_pass;
   reg [VTX_LANES-1:0] left_pass_s3;
@@ -188,13 +244,23 @@ module fu_vtx_peak #(
   generate
     for (lane = 0; lane < VTX_LANES; lane = lane + 1) begin : g_left
       wire [VTX_SUM_WIDTH-1:0] centre = left_source[(lane+VTX_LANES-1)*VTX_SUM_WIDTH+:VTX_SUM_WIDTH];
+      wire [VTX_WINDOW_MAXIMUM-1:0] rise;
       wire [VTX_WINDOW_MAXIMUM-1:0] above;
       for (offset = 0; offset < VTX_WINDOW_MAXIMUM; offset = offset + 1) begin : g_distance
         wire [VTX_SUM_WIDTH-1:0] neighbour =
             left_source[(lane+VTX_LANES-offset-2)*VTX_SUM_WIDTH+:VTX_SUM_WIDTH];
-        assign above[offset] = ~window_use[offset] | (centre > neighbour);
+        assign rise[offset]  = sum_above(centre, neighbour, 1'b0);
+        assign above[offset] = ~window_use[offset] | rise[offset];
+
+        if (lane > offset) begin : g_same_group
+          reg rise_s3;
+
+          always @(posedge clk) begin
+            rise_s3 <= rise[offset];
+          end
+        end
       end
-      assign left_pass[lane] = (&above) & (centre >= event_threshold);
+      assign left_pass[lane] = (&above) & sum_above(centre, event_threshold, 1'b1);
     end
   endgenerate
 
@@ -205,20 +271,102 @@ module fu_vtx_peak #(
   // ---------------------------------------------------------------------------
   // Peak test, right neighbours
   // ---------------------------------------------------------------------------
-  wire [SOURCE_SUMS*VTX_SUM_WIDTH-1:0] right_source = {sums_s1[REACH_SUMS_WIDTH-1:0], sums_s2};
   wire [VTX_LANES-1:0] peak;
 
   generate
     for (lane = 0; lane < VTX_LANES; lane = lane + 1) begin : g_right
-      wire [VTX_SUM_WIDTH-1:0] centre = right_source[lane*VTX_SUM_WIDTH+:VTX_SUM_WIDTH];
       wire [VTX_WINDOW_MAXIMUM-1:0] not_below;
       for (offset = 0; offset < VTX_WINDOW_MAXIMUM; offset = offset + 1) begin : g_distance
-        wire [VTX_SUM_WIDTH-1:0] neighbour = right_source[(lane+offset+1)*VTX_SUM_WIDTH+:VTX_SUM_WIDTH];
-        assign not_below[offset] = ~window_use[offset] | (centre >= neighbour);
+        localparam NEIGHBOUR = lane + offset + 1;
+        wire neighbour_rise;
+
+        if (NEIGHBOUR < VTX_LANES) begin : g_same_group
+          assign neighbour_rise = g_left[NEIGHBOUR].g_distance[offset].g_same_group.rise_s3;
+        end else begin : g_next_group
+          assign neighbour_rise = g_left[NEIGHBOUR-VTX_LANES].rise[offset];
+        end
+        assign not_below[offset] = ~window_use[offset] | ~neighbour_rise;
       end
       assign peak[lane] = left_pass_s3[lane] & (&not_below);
     end
   endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Group ranking
+  // ---------------------------------------------------------------------------
+  // Entry a beats entry b on a higher sum, or on an equal sum at a lower
+  // position. The registered rises of the group are the comparisons of all
+  // ten pairs of its positions, so the ranking needs no comparator. The best
+  // entry is the peak that no peak beats, the second the one that exactly
+  // one peak beats.
+  wire [VTX_LANES*VTX_LANES-1:0] beats;
+
+  genvar winner;
+  genvar loser;
+  generate
+    for (winner = 0; winner < VTX_LANES; winner = winner + 1) begin : g_self
+      assign beats[winner*VTX_LANES+winner] = 1'b0;
+    end
+
+    for (winner = 0; winner < VTX_LANES; winner = winner + 1) begin : g_pair_first
+      for (loser = winner + 1; loser < VTX_LANES; loser = loser + 1) begin : g_pair_second
+        wire lower_holds = ~g_left[loser].g_distance[loser-winner-1].g_same_group.rise_s3;
+
+        assign beats[winner*VTX_LANES+loser] = peak[winner] & lower_holds;
+        assign beats[loser*VTX_LANES+winner] = peak[loser] & ~lower_holds;
+      end
+    end
+  endgenerate
+
+  wire [VTX_LANES-1:0] first_select;
+  wire [VTX_LANES-1:0] second_select;
+
+  generate
+    for (loser = 0; loser < VTX_LANES; loser = loser + 1) begin : g_place
+      wire [VTX_LANES-1:0] beaten_by;
+      wire [VTX_LANES-1:0] below_one;
+      for (winner = 0; winner < VTX_LANES; winner = winner + 1) begin : g_column
+        localparam [VTX_LANES-1:0] OTHERS = ~(ONE_LANE << winner);
+        assign beaten_by[winner] = beats[winner*VTX_LANES+loser];
+        assign below_one[winner] = beaten_by[winner] & ~|(beaten_by & OTHERS);
+      end
+      assign first_select[loser]  = peak[loser] & ~|beaten_by;
+      assign second_select[loser] = peak[loser] & |below_one;
+    end
+  endgenerate
+
+  // A group without a peak gives sum zero, the mark of an empty entry.
+  reg  [               VTX_SUM_WIDTH-1:0] group_sum0;
+  reg  [               VTX_SUM_WIDTH-1:0] group_sum1;
+  reg  [              VTX_LANE_WIDTH-1:0] group_lane0;
+  reg  [              VTX_LANE_WIDTH-1:0] group_lane1;
+  reg  [           WINDOW_BINS_WIDTH-1:0] group_bins0;
+  reg  [           WINDOW_BINS_WIDTH-1:0] group_bins1;
+  wire [SOURCE_BINS*VTX_GLOBAL_WIDTH-1:0] window_source = {bins_s2[REACH_BINS_WIDTH-1:0], bins_s3};
+
+  always @(*) begin : p_group_select
+    integer entry;
+    group_sum0  = {VTX_SUM_WIDTH{1'b0}};
+    group_sum1  = {VTX_SUM_WIDTH{1'b0}};
+    group_lane0 = {VTX_LANE_WIDTH{1'b0}};
+    group_lane1 = {VTX_LANE_WIDTH{1'b0}};
+    group_bins0 = {WINDOW_BINS_WIDTH{1'b0}};
+    group_bins1 = {WINDOW_BINS_WIDTH{1'b0}};
+    for (entry = 0; entry < VTX_LANES; entry = entry + 1) begin
+      group_sum0 = group_sum0
+                 | (sums_s2[entry*VTX_SUM_WIDTH+:VTX_SUM_WIDTH] & {VTX_SUM_WIDTH{first_select[entry]}});
+      group_sum1 = group_sum1
+                 | (sums_s2[entry*VTX_SUM_WIDTH+:VTX_SUM_WIDTH] & {VTX_SUM_WIDTH{second_select[entry]}});
+      group_lane0 = group_lane0 | (entry[VTX_LANE_WIDTH-1:0] & {VTX_LANE_WIDTH{first_select[entry]}});
+      group_lane1 = group_lane1 | (entry[VTX_LANE_WIDTH-1:0] & {VTX_LANE_WIDTH{second_select[entry]}});
+      group_bins0 = group_bins0
+                  | (window_source[entry*VTX_GLOBAL_WIDTH+:WINDOW_BINS_WIDTH]
+                     & {WINDOW_BINS_WIDTH{first_select[entry]}});
+      group_bins1 = group_bins1
+                  | (window_source[entry*VTX_GLOBAL_WIDTH+:WINDOW_BINS_WIDTH]
+                     & {WINDOW_BINS_WIDTH{second_select[entry]}});
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Running top two
@@ -232,117 +380,49 @@ module fu_vtx_peak #(
 
   wire [PHASE_WIDTH-1:0] update_group = phase - UPDATE_PHASE_FIRST;
   wire [VTX_POSITION_WIDTH-1:0] update_base = {update_group, 2'b00} + {2'b00, update_group};
-  wire [SOURCE_BINS*VTX_GLOBAL_WIDTH-1:0] window_source = {bins_s2[REACH_BINS_WIDTH-1:0], bins_s3};
+  wire [VTX_POSITION_WIDTH-1:0] group_position0 = update_base + {{POSITION_PAD{1'b0}}, group_lane0};
+  wire [VTX_POSITION_WIDTH-1:0] group_position1 = update_base + {{POSITION_PAD{1'b0}}, group_lane1};
 
-  // Entries 0 to 4 are the group's positions, 5 and 6 the running top two.
-  wire [ENTRIES*VTX_SUM_WIDTH-1:0] entry_sum;
-  wire [ENTRIES*VTX_POSITION_WIDTH-1:0] entry_position;
-  wire [ENTRIES*WINDOW_BINS_WIDTH-1:0] entry_bins;
-  wire [ENTRIES-1:0] entry_valid;
+  // The running entries lie below every position of the group and are in
+  // order, so three comparisons merge them with the group's best two. Sum
+  // zero never beats a peak, so an empty entry needs no valid bit here.
+  wire keep_first = sum_above(top_sum0, group_sum0, 1'b1);
+  wire keep_second = sum_above(top_sum1, group_sum0, 1'b1);
+  wire first_second = sum_above(top_sum0, group_sum1, 1'b1);
 
-  generate
-    for (lane = 0; lane < VTX_LANES; lane = lane + 1) begin : g_entry
-      assign entry_sum[lane*VTX_SUM_WIDTH+:VTX_SUM_WIDTH] = sums_s2[lane*VTX_SUM_WIDTH+:VTX_SUM_WIDTH];
-      localparam [VTX_POSITION_WIDTH-1:0] LANE_OFFSET = lane;
-      assign entry_position[lane*VTX_POSITION_WIDTH+:VTX_POSITION_WIDTH] = update_base + LANE_OFFSET;
-      assign entry_bins[lane*WINDOW_BINS_WIDTH+:WINDOW_BINS_WIDTH] =
-          window_source[lane*VTX_GLOBAL_WIDTH+:WINDOW_BINS_WIDTH];
-      assign entry_valid[lane] = peak[lane];
-    end
-  endgenerate
-
-  assign entry_sum[TOP0*VTX_SUM_WIDTH+:VTX_SUM_WIDTH] = top_sum0;
-  assign entry_sum[TOP1*VTX_SUM_WIDTH+:VTX_SUM_WIDTH] = top_sum1;
-  assign entry_position[TOP0*VTX_POSITION_WIDTH+:VTX_POSITION_WIDTH] = top_position0;
-  assign entry_position[TOP1*VTX_POSITION_WIDTH+:VTX_POSITION_WIDTH] = top_position1;
-  assign entry_bins[TOP0*WINDOW_BINS_WIDTH+:WINDOW_BINS_WIDTH] = top_bins0;
-  assign entry_bins[TOP1*WINDOW_BINS_WIDTH+:WINDOW_BINS_WIDTH] = top_bins1;
-  assign entry_valid[TOP0] = |top_sum0;
-  assign entry_valid[TOP1] = |top_sum1;
-
-  // Entry a beats entry b on a higher sum, or on an equal sum at a lower
-  // position. The running entries lie below every position of the group,
-  // and the running top two are already in order. One comparison per pair
-  // decides both directions.
-  wire [ENTRIES*ENTRIES-1:0] beats;
-
-  genvar winner;
-  genvar loser;
-  generate
-    for (winner = 0; winner < ENTRIES; winner = winner + 1) begin : g_self
-      assign beats[winner*ENTRIES+winner] = 1'b0;
-    end
-
-    for (winner = 0; winner < ENTRIES; winner = winner + 1) begin : g_pair_first
-      for (loser = winner + 1; loser < ENTRIES; loser = loser + 1) begin : g_pair_second
-        localparam LOWER = (loser >= VTX_LANES) ? loser : winner;
-        localparam HIGHER = (loser >= VTX_LANES) ? winner : loser;
-
-        if ((winner == TOP0) && (loser == TOP1)) begin : g_running
-          assign beats[TOP0*ENTRIES+TOP1] = entry_valid[TOP0];
-          assign beats[TOP1*ENTRIES+TOP0] = 1'b0;
-        end else begin : g_compare
-          wire [VTX_SUM_WIDTH-1:0] lower_sum = entry_sum[LOWER*VTX_SUM_WIDTH+:VTX_SUM_WIDTH];
-          wire [VTX_SUM_WIDTH-1:0] higher_sum = entry_sum[HIGHER*VTX_SUM_WIDTH+:VTX_SUM_WIDTH];
-          wire lower_holds = (lower_sum >= higher_sum);
-
-          assign beats[LOWER*ENTRIES+HIGHER] = entry_valid[LOWER] & lower_holds;
-          assign beats[HIGHER*ENTRIES+LOWER] = entry_valid[HIGHER] & ~lower_holds;
-        end
-      end
-    end
-  endgenerate
-
-  // First place has no valid entry above it, second place exactly one.
-  wire [ENTRIES-1:0] first_select;
-  wire [ENTRIES-1:0] second_select;
-
-  generate
-    for (loser = 0; loser < ENTRIES; loser = loser + 1) begin : g_place
-      wire [ENTRIES-1:0] beaten_by;
-      wire [ENTRIES-1:0] below_one;
-      for (winner = 0; winner < ENTRIES; winner = winner + 1) begin : g_column
-        assign beaten_by[winner] = beats[winner*ENTRIES+loser];
-        localparam [ENTRIES-1:0] OTHERS = ~(ONE_ENTRY << winner);
-        assign below_one[winner] = beaten_by[winner] & ~|(beaten_by & OTHERS);
-      end
-      assign first_select[loser]  = entry_valid[loser] & ~|beaten_by;
-      assign second_select[loser] = entry_valid[loser] & |below_one;
-    end
-  endgenerate
-
-  reg [     VTX_SUM_WIDTH-1:0] next_sum0;
-  reg [     VTX_SUM_WIDTH-1:0] next_sum1;
+  reg [VTX_SUM_WIDTH-1:0] next_sum0;
+  reg [VTX_SUM_WIDTH-1:0] next_sum1;
   reg [VTX_POSITION_WIDTH-1:0] next_position0;
   reg [VTX_POSITION_WIDTH-1:0] next_position1;
-  reg [ WINDOW_BINS_WIDTH-1:0] next_bins0;
-  reg [ WINDOW_BINS_WIDTH-1:0] next_bins1;
+  reg [WINDOW_BINS_WIDTH-1:0] next_bins0;
+  reg [WINDOW_BINS_WIDTH-1:0] next_bins1;
 
-  always @(*) begin : p_select
-    integer entry;
-    next_sum0      = {VTX_SUM_WIDTH{1'b0}};
-    next_sum1      = {VTX_SUM_WIDTH{1'b0}};
-    next_position0 = {VTX_POSITION_WIDTH{1'b0}};
-    next_position1 = {VTX_POSITION_WIDTH{1'b0}};
-    next_bins0     = {WINDOW_BINS_WIDTH{1'b0}};
-    next_bins1     = {WINDOW_BINS_WIDTH{1'b0}};
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      next_sum0 = next_sum0
-                | (entry_sum[entry*VTX_SUM_WIDTH+:VTX_SUM_WIDTH] & {VTX_SUM_WIDTH{first_select[entry]}});
-      next_sum1 = next_sum1
-                | (entry_sum[entry*VTX_SUM_WIDTH+:VTX_SUM_WIDTH] & {VTX_SUM_WIDTH{second_select[entry]}});
-      next_position0 = next_position0
-                     | (entry_position[entry*VTX_POSITION_WIDTH+:VTX_POSITION_WIDTH]
-                        & {VTX_POSITION_WIDTH{first_select[entry]}});
-      next_position1 = next_position1
-                     | (entry_position[entry*VTX_POSITION_WIDTH+:VTX_POSITION_WIDTH]
-                        & {VTX_POSITION_WIDTH{second_select[entry]}});
-      next_bins0 = next_bins0
-                 | (entry_bins[entry*WINDOW_BINS_WIDTH+:WINDOW_BINS_WIDTH]
-                    & {WINDOW_BINS_WIDTH{first_select[entry]}});
-      next_bins1 = next_bins1
-                 | (entry_bins[entry*WINDOW_BINS_WIDTH+:WINDOW_BINS_WIDTH]
-                    & {WINDOW_BINS_WIDTH{second_select[entry]}});
+  always @(*) begin
+    if (keep_first) begin
+      next_sum0      = top_sum0;
+      next_position0 = top_position0;
+      next_bins0     = top_bins0;
+    end else begin
+      next_sum0      = group_sum0;
+      next_position0 = group_position0;
+      next_bins0     = group_bins0;
+    end
+    if (keep_first & keep_second) begin
+      next_sum1      = top_sum1;
+      next_position1 = top_position1;
+      next_bins1     = top_bins1;
+    end else if (keep_first) begin
+      next_sum1      = group_sum0;
+      next_position1 = group_position0;
+      next_bins1     = group_bins0;
+    end else if (first_second) begin
+      next_sum1      = top_sum0;
+      next_position1 = top_position0;
+      next_bins1     = top_bins0;
+    end else begin
+      next_sum1      = group_sum1;
+      next_position1 = group_position1;
+      next_bins1     = group_bins1;
     end
   end
 
