@@ -14,7 +14,7 @@ Unit            Work
 =============== ============================================================================
 fu_vtx_in       Input registers, frame tracking of every link, range and capacity checks, bin and lane of each track, newest pending ID, event close and accept, fill bank
 fu_vtx_hist     One per link. Two banks of 52 words of 5 partial bins, one read-modify-write per cycle with forwarding, touched bits, saturation flags
-fu_vtx_merge    Lockstep readout of the event's bank on every link and five pipelined adder trees, 5 global bins per cycle
+fu_vtx_merge    Lockstep readout of the event's bank on every link and five carry-save adder trees, 5 global bins per cycle
 fu_vtx_peak     Window sums, the peak test and the running top two, 5 positions per cycle
 fu_vtx_centroid Reciprocal table and multiply for both vertices in turn
 fu_vtx_out      Header and vertex word on every output link at C + L - 1 and C + L
@@ -111,15 +111,17 @@ Step                  Cycle      Work
 ===================== ========== =================================================================================
 Bins in               C + 11 + j Group j is registered
 Window sums           C + 12 + j S(5j) to S(5j + 4) from group j and the first three bins of group j + 1
-Left test             C + 13 + j S(p) > S(p - d) for d = 1 to W, and S(p) at or above the minimum sum
-Right test and update C + 14 + j S(p) >= S(p + d) against the sums of group j + 1, then the running top two
+Left test             C + 13 + j Rises S(p) > S(p - d) for d = 1 to W, and S(p) at or above the minimum sum
+Right test and update C + 14 + j S(p) >= S(p + d) from the rises of groups j and j + 1, then the running top two
 Last update           C + 65     Group 51
 Results               C + 70     ``peak_done``, loaded with the edge ending C + 69
 ===================== ========== =================================================================================
 
-The sums of group 0 are preceded by the forced-zero sums of a group -1, so S(q) is zero for q below zero. A sum at a position above 256 - W is forced to zero rather than summed over the zero bins 256 to 259, which would give a nonzero S(255) at W = 2 or more.
+The sums of group 0 are preceded by the forced-zero sums of a group -1, so S(q) is zero for q below zero. A sum at a position above 256 - W is forced to zero rather than summed over the zero bins 256 to 259, which would give a nonzero S(255) at W = 2 or more. The seven pair sums h(q) + h(q + 1) of a group's eight source bins are shared by its five windows. A window adds two halves, the pair sum at p or h(p) alone, and the pair sum at p + 2, h(p + 2) alone or zero, as W selects. A W above 4 sums four bins. The adders and the comparators are written as ripple-carry chains, because these paths have time to spare and synthesis maps the operators to larger parallel-prefix circuits.
 
-The update ranks seven entries in one cycle, the five positions of the group and the running top two. Entry a beats entry b on a higher sum, or on an equal sum at a lower position. The running entries lie below every position of the group, so one comparator per pair of entries decides both directions. The new vertex 0 is the valid entry that no valid entry beats, and the new vertex 1 the one that exactly one valid entry beats. A one-hot AND-OR then selects their sums, positions and bins. The comparators of the peak test and of the ranking all start from registers, and only the selection follows them. An empty running entry holds sum zero, which no peak can have. Each entry carries the four bins from its position upward, taken from the two delayed bin groups, and the bins beyond W are masked when the results are loaded.
+One comparison serves two tests. The rise S(b) > S(b - d) is the left test of b at distance d, and its inverse S(b - d) >= S(b) is the right test of b - d at distance d. The left test of group j + 1 runs in the cycle of the right test of group j, so the rises whose lower position lies in group j + 1 serve the right test at once. The ten rises whose two positions both lie in group j are registered for one cycle. The unit has 20 rise comparators and 5 minimum-sum comparators.
+
+The update ranks the group's five positions and then merges the best two with the running top two. Entry a beats entry b on a higher sum, or on an equal sum at a lower position. The ten registered rises of the group compare every pair of its positions, so the group's ranking needs no comparator. The group's best entry is the peak that no peak beats, and its second the peak that exactly one peak beats. A one-hot AND-OR selects their sums, lanes and bins, and a group without a second peak gives sum zero. The running entries lie below every position of the group and are in order, so three comparisons merge the two sorted pairs. The running first stays first when its sum is at least the group's first. The second is then the running second or the group's first, and otherwise the running first or the group's second. An empty entry holds sum zero, which no peak can have, so the merge needs no valid bits. Each entry carries the four bins from its position upward, taken from the two delayed bin groups, and the bins beyond W are masked when the results are loaded.
 
 The results are loaded four cycles after the last update and hold until the next ``peak_done``. An invalid vertex has position, sum and bins zero, and NO_VERTEX is set in ``peak_flags`` when vertex 0 is missing. ``merge_group_last`` is not used, and the bound checker holds the group framing. The registers of the unit are listed below.
 
@@ -131,9 +133,10 @@ Event descriptor                                     50
 Bins of the three previous groups                    255
 Window sums of two groups                            190
 Left test results                                    5
+Rises within the group                               10
 Running top two with sums, positions and bins        190
 Results                                              224
-Total                                                921
+Total                                                931
 ==================================================== ====
 
 Bin h(p) of each window, held in the running entries and the results, has weight zero in the centroid and is unused when the design is flattened.
@@ -218,13 +221,12 @@ fu_vtx_merge
 Step           Cycle      Work
 ============== ========== ==============================================================
 Read           C + 6 + w  ``merge_read_enable`` with word w of the event's bank
-Levels 1 and 2 C + 7 + w  Partial words in, 18 lane values reduced to 5 per lane
-Levels 3 to 5  C + 8 + w  5 values reduced to the 17-bit global bin
-Delay          C + 9 + w  Two registers pad the tree to four cycles
+Tree           C + 7 + w  Partial words in, 18 lane values reduced to the 17-bit global bin
+Delay          C + 8 + w  Three registers pad the tree to four cycles
 Group out      C + 11 + w ``merge_group_valid`` with bins 5w to 5w + 4
 ============== ========== ==============================================================
 
-Each lane has its own adder tree (``fu_vtx_merge_tree``), generic in the number of links. A node of level l is 12 + l bits wide, which holds the sum of its inputs, so the root is 17 bits for up to 32 links. The tree is registered after its second level and at its root, and delay registers on the root make up the rest of the four cycles. The first stage, which also carries the RAM output and the wires from the 18 links, has two adder levels, and the second has three levels of 15 to 17 bits that start from flops. Lanes 1 to 4 of group 51 are zero because no link writes bins 256 to 259 and a word that is not touched reads as zero. The merge does not mask them, and the bound checker asserts it.
+Each lane has its own adder tree (``fu_vtx_merge_tree``), generic in the number of links. Levels of 3:2 compressors take the values in threes and pass the one or two left over, so six levels bring 18 values down to two. One ripple-carry adder then forms the 17-bit global bin. Every vector is 17 bits wide and drops the carries out of its top bit, which is exact because the sum of 18 partial bins is at most 73,710. The whole tree settles in the cycle of the read data, although that cycle also carries the RAM output and the wires from the 18 links. Its root is registered, and three delay registers on the root make up the rest of the four cycles. A register stage inside the tree would need more bits than the 17 of the root. Lanes 1 to 4 of group 51 are zero because no link writes bins 256 to 259 and a word that is not touched reads as zero. The merge does not mask them, and the bound checker asserts it.
 
 The event ID, the four front flags, WINDOW, VERTEX_MIN_SUM and OUTPUT_MODE are loaded from ``in_close_*`` with the edge ending C + 10, so they are valid with group 0 and hold until the next group 0. fu_vtx_in holds its descriptor until the next ``in_close``, which is at least 63 cycles on, so the merge does not keep a copy of its own. HIST_SATURATE is the OR over links of ``hist_saturate`` of the event's bank, taken with the same edge. The bank's last write landed with the edge ending C + 4, and no header clears the bank before the next event but one. NO_VERTEX is zero here and is set by fu_vtx_peak. The registers of the unit are listed below.
 
@@ -234,9 +236,8 @@ Registers                                            Bits
 Phase counter and busy bit                           7
 Read port                                            8
 Group strobes                                        3
-Level 2 sums, 5 lanes of 4 x 14 + 13 bits            345
 Root sums, 5 lanes of 17 bits                        85
-Delay registers, 2 x 5 lanes of 17 bits              170
+Delay registers, 3 x 5 lanes of 17 bits              255
 Event descriptor                                     50
-Total                                                668
+Total                                                408
 ==================================================== ====
