@@ -384,11 +384,13 @@ module fu_vtx_peak #(
   wire [VTX_POSITION_WIDTH-1:0] group_position1 = update_base + {{POSITION_PAD{1'b0}}, group_lane1};
 
   // The running entries lie below every position of the group and are in
-  // order, so three comparisons merge them with the group's best two. Sum
-  // zero never beats a peak, so an empty entry needs no valid bit here.
+  // order, so three comparisons merge them with the group's best two. A
+  // running first that loses first place is second when its sum is at least
+  // the group's second. Sum zero never beats a peak, so an empty entry needs
+  // no valid bit here.
   wire keep_first = sum_above(top_sum0, group_sum0, 1'b1);
   wire keep_second = sum_above(top_sum1, group_sum0, 1'b1);
-  wire first_second = sum_above(top_sum0, group_sum1, 1'b1);
+  wire first_over_second = sum_above(top_sum0, group_sum1, 1'b1);
 
   reg [VTX_SUM_WIDTH-1:0] next_sum0;
   reg [VTX_SUM_WIDTH-1:0] next_sum1;
@@ -415,7 +417,7 @@ module fu_vtx_peak #(
       next_sum1      = group_sum0;
       next_position1 = group_position0;
       next_bins1     = group_bins0;
-    end else if (first_second) begin
+    end else if (first_over_second) begin
       next_sum1      = top_sum0;
       next_position1 = top_position0;
       next_bins1     = top_bins0;
