@@ -88,7 +88,7 @@ The newest pending ID (``fu_vtx_in_newest``) follows the fixed pair tree of the 
 
 The close is taken in C + 2 when every link is pending, every ID equals that of link 0 and ENABLE was set two cycles earlier. The spacing counter counts cycles since the last accept and saturates at 63, starting there after reset. The take is accepted when the counter has reached 62 and no accept is in the cycle, so ``in_accept`` leaves a flop in C + 3. The fill bank flips with the edge ending C + 3, and the descriptor is loaded with the same edge, so it holds the bank that was filled, the event ID and CAPACITY and RANGE captured at the take, and WINDOW, VERTEX_MIN_SUM and OUTPUT_MODE from ``csr_*`` of C + 3. FRAMING and DISCARD are collected from the previous accept edge. The older-ID discards of a cycle are registered as a vector and reduced in the pulse cycle, which keeps the wide OR off the path through the newest-ID tree. ``in_error_framing`` therefore leaves a small OR of flops, and it reports the discards of the edge before it. The pulse in C + 4 reports discards with the accept edge, which still belong to the closing event, so the FRAMING bit of the descriptor takes that pulse in the close cycle itself and keeps it from then on.
 
-The histogram word is (b x 205) >> 10 and the lane b - 5 x word, both formed between P2 and P3 by constant multiplies. Selection and weight are left to fu_vtx_hist, which applies the active configuration of the histogram stage, so P2 and P3 carry pT, quality, the bin and then the word and lane of each link.
+The histogram word is b / 5 and the lane b mod 5, both formed between P2 and P3 by a restoring division of eight steps. Each step takes one bin bit, from the top down, and is a small function of that bit and the three-bit remainder, which stays below 5, so the division needs neither a multiplier nor an adder. Selection and weight are left to fu_vtx_hist, which applies the active configuration of the histogram stage, so P2 and P3 carry pT, quality, the bin and then the word and lane of each link.
 
 fu_vtx_csr
 ==========

@@ -52,7 +52,6 @@ module fu_vtx_in #(
   localparam BIN_BUS_WIDTH = TRACK_LINKS * VTX_BIN_WIDTH;
   localparam WORD_BUS_WIDTH = TRACK_LINKS * VTX_HIST_ADDRESS_WIDTH;
   localparam LANE_BUS_WIDTH = TRACK_LINKS * VTX_LANE_WIDTH;
-  localparam PRODUCT_WIDTH = 2 * VTX_BIN_WIDTH;
 
   localparam SINCE_WIDTH = 6;
   localparam [SINCE_WIDTH-1:0] SINCE_LIMIT = VTX_EVENT_INTERVAL;
@@ -60,7 +59,6 @@ module fu_vtx_in #(
   // The spacing test runs one cycle ahead of the accept cycle.
   localparam [SINCE_WIDTH-1:0] SINCE_READY =
       VTX_EVENT_INTERVAL - (VTX_ACCEPT_OFFSET - VTX_CLOSE_TAKE_OFFSET);
-  localparam [VTX_BIN_WIDTH-1:0] WORD_MULTIPLIER = VTX_WORD_MULTIPLIER;
   localparam [VTX_FRONT_FLAG_WIDTH-1:0] FRAMING_FLAG = 1 << VTX_FLAG_FRAMING;
 
   input wire clk;
@@ -430,23 +428,54 @@ module fu_vtx_in #(
     in_hist_quality <= hist_quality_p2;
   end
 
-  // Word (b * 205) >> 10 equals b / 5 for every bin, and the lane is the rest.
+  // ---------------------------------------------------------------------------
+  // Word and lane
+  // ---------------------------------------------------------------------------
+  // The word is b / 5 and the lane b mod 5, by restoring division with one
+  // quotient bit per step. The remainder is below 5 between steps, and the
+  // step equations use remainders 5 to 7 as free values.
+  function [VTX_LANE_WIDTH:0] lane_step;
+    input [VTX_LANE_WIDTH-1:0] remainder;
+    input next_bit;
+    reg at_least_three;
+    begin
+      at_least_three = remainder[2] | (remainder[1] & remainder[0]);
+      lane_step[3] = at_least_three | (remainder[1] & next_bit);
+      lane_step[2] = (remainder[1] & ~remainder[0] & ~next_bit) | (remainder[2] & next_bit);
+      lane_step[1] = (~remainder[1] & remainder[0]) | (remainder[1] & remainder[0] & next_bit)
+                   | (remainder[2] & ~next_bit);
+      lane_step[0] = next_bit ? ~remainder[1] & ~remainder[2] : at_least_three;
+    end
+  endfunction
+
+  function [VTX_BIN_WIDTH+VTX_LANE_WIDTH-1:0] bin_split;
+    input [VTX_BIN_WIDTH-1:0] bin;
+    reg [VTX_LANE_WIDTH-1:0] remainder;
+    reg [VTX_BIN_WIDTH-1:0] quotient;
+    integer position;
+    begin
+      remainder = {VTX_LANE_WIDTH{1'b0}};
+      for (position = VTX_BIN_WIDTH - 1; position >= 0; position = position - 1) begin
+        {quotient[position], remainder} = lane_step(remainder, bin[position]);
+      end
+      bin_split = {quotient, remainder};
+    end
+  endfunction
+
   generate
     for (link = 0; link < TRACK_LINKS; link = link + 1) begin : g_word
-      wire [VTX_BIN_WIDTH-1:0] bin = hist_bin_p2[link*VTX_BIN_WIDTH+:VTX_BIN_WIDTH];
-      wire [PRODUCT_WIDTH-1:0] product = {{VTX_BIN_WIDTH{1'b0}}, bin}
-                                       * {{VTX_BIN_WIDTH{1'b0}}, WORD_MULTIPLIER};
-      wire [VTX_HIST_ADDRESS_WIDTH-1:0] word = product[VTX_WORD_SHIFT+:VTX_HIST_ADDRESS_WIDTH];
-      wire [VTX_BIN_WIDTH-1:0] word_base = {{VTX_BIN_WIDTH - VTX_HIST_ADDRESS_WIDTH{1'b0}}, word}
-                                         * VTX_LANES[VTX_BIN_WIDTH-1:0];
-      wire [VTX_BIN_WIDTH-1:0] lane = bin - word_base;
+      wire [ VTX_BIN_WIDTH-1:0] quotient;
+      wire [VTX_LANE_WIDTH-1:0] remainder;
 
-      // The lane is below 5, so its upper bits are always zero
-      wire unused_bits = &{1'b0, product[VTX_WORD_SHIFT-1:0], lane[VTX_BIN_WIDTH-1:VTX_LANE_WIDTH]};
+      assign {quotient, remainder} = bin_split(hist_bin_p2[link*VTX_BIN_WIDTH+:VTX_BIN_WIDTH]);
+
+      // The quotient of an eight-bit bin is below 52, so its upper bits are zero
+      wire unused_bits = &{1'b0, quotient[VTX_BIN_WIDTH-1:VTX_HIST_ADDRESS_WIDTH]};
 
       always @(posedge clk) begin
-        in_hist_word[link*VTX_HIST_ADDRESS_WIDTH+:VTX_HIST_ADDRESS_WIDTH] <= word;
-        in_hist_lane[link*VTX_LANE_WIDTH+:VTX_LANE_WIDTH] <= lane[VTX_LANE_WIDTH-1:0];
+        in_hist_word[link*VTX_HIST_ADDRESS_WIDTH+:VTX_HIST_ADDRESS_WIDTH] <=
+            quotient[VTX_HIST_ADDRESS_WIDTH-1:0];
+        in_hist_lane[link*VTX_LANE_WIDTH+:VTX_LANE_WIDTH] <= remainder;
       end
     end
   endgenerate
