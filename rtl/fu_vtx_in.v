@@ -169,6 +169,7 @@ module fu_vtx_in #(
   // ---------------------------------------------------------------------------
   wire [TRACK_LINKS-1:0] frame_pending;
   wire [ID_BUS_WIDTH-1:0] frame_id;
+  wire [ID_BUS_WIDTH-1:0] frame_next_id;
   wire [TRACK_LINKS-1:0] frame_capacity;
   wire [TRACK_LINKS-1:0] frame_range;
   wire [TRACK_LINKS-1:0] frame_start_p1;
@@ -196,6 +197,7 @@ module fu_vtx_in #(
           .word_id             (word_data_p1[link*VTX_PT_WIDTH+:VTX_EVENT_ID_WIDTH]),
           .frame_pending       (frame_pending[link]),
           .frame_id            (frame_id[link*VTX_EVENT_ID_WIDTH+:VTX_EVENT_ID_WIDTH]),
+          .frame_next_id       (frame_next_id[link*VTX_EVENT_ID_WIDTH+:VTX_EVENT_ID_WIDTH]),
           .frame_capacity      (frame_capacity[link]),
           .frame_range         (frame_range[link]),
           .frame_start         (frame_start_p1[link]),
@@ -217,16 +219,6 @@ module fu_vtx_in #(
   wire newest_present;
   wire [VTX_EVENT_ID_WIDTH-1:0] newest_id;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  wire [ID_BUS_WIDTH-1:0] frame_next_id;
-
-  generate
-    for (link = 0; link < TRACK_LINKS; link = link + 1) begin : g_next_id
-      assign frame_next_id[link*VTX_EVENT_ID_WIDTH+:VTX_EVENT_ID_WIDTH] =
-          frame_start_p1[link] ? word_data_p1[link*VTX_PT_WIDTH+:VTX_EVENT_ID_WIDTH]
-                               : frame_id[link*VTX_EVENT_ID_WIDTH+:VTX_EVENT_ID_WIDTH];
-    end
-  endgenerate
 
   fu_vtx_in_newest #(
       .LINKS(TRACK_LINKS)

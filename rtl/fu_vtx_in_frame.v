@@ -18,6 +18,7 @@ module fu_vtx_in_frame #(
     word_id,
     frame_pending,
     frame_id,
+    frame_next_id,
     frame_capacity,
     frame_range,
     frame_start,
@@ -45,6 +46,7 @@ module fu_vtx_in_frame #(
   input wire [VTX_EVENT_ID_WIDTH-1:0] word_id;
   output reg frame_pending;
   output reg [VTX_EVENT_ID_WIDTH-1:0] frame_id;
+  output wire [VTX_EVENT_ID_WIDTH-1:0] frame_next_id;
   output reg frame_capacity;
   output reg frame_range;
   output wire frame_start;
@@ -69,6 +71,7 @@ module fu_vtx_in_frame #(
   wire full = (frame_count == COUNT_LIMIT);
 
   assign frame_start          = header;
+  assign frame_next_id        = header ? word_id : frame_id;
   assign frame_keep           = object & ~word_invalid & ~full;
   // A header on a frame that is dropped for age in the same cycle is a framing
   // error either way, so the test leaves the drop out of its path.
@@ -104,8 +107,8 @@ module fu_vtx_in_frame #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_id <= {VTX_EVENT_ID_WIDTH{1'b0}};
-    end else if (header) begin
-      frame_id <= word_id;
+    end else begin
+      frame_id <= frame_next_id;
     end
   end
 
