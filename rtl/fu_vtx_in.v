@@ -170,6 +170,7 @@ module fu_vtx_in #(
   wire [TRACK_LINKS-1:0] frame_pending;
   wire [ID_BUS_WIDTH-1:0] frame_id;
   wire [ID_BUS_WIDTH-1:0] frame_next_id;
+  wire [TRACK_LINKS-2:0] frame_same;
   wire [TRACK_LINKS-1:0] frame_capacity;
   wire [TRACK_LINKS-1:0] frame_range;
   wire [TRACK_LINKS-1:0] frame_start_p1;
@@ -230,23 +231,15 @@ module fu_vtx_in #(
       .link_next_id  (frame_next_id),
       .newest_present(newest_present),
       .newest_id     (newest_id),
-      .link_older    (frame_drop_p1)
+      .link_older    (frame_drop_p1),
+      .link_same     (frame_same)
   );
 
   // ---------------------------------------------------------------------------
   // Event close
   // ---------------------------------------------------------------------------
-  wire [TRACK_LINKS-1:0] id_match;
-
-  generate
-    for (link = 0; link < TRACK_LINKS; link = link + 1) begin : g_match
-      assign id_match[link] = (frame_id[link*VTX_EVENT_ID_WIDTH+:VTX_EVENT_ID_WIDTH]
-                               == frame_id[0+:VTX_EVENT_ID_WIDTH]);
-    end
-  endgenerate
-
   // ENABLE is tested as it was in cycle C, two cycles before the take.
-  assign close_take_p1 = (&frame_pending) & (&id_match) & enable_p2 & ~csr_enable_set;
+  assign close_take_p1 = (&frame_pending) & (&frame_same) & enable_p2 & ~csr_enable_set;
 
   reg [SINCE_WIDTH-1:0] since_count;
   reg close_reject_p2;

@@ -13,7 +13,8 @@ module fu_vtx_in_newest #(
     link_next_id,
     newest_present,
     newest_id,
-    link_older
+    link_older,
+    link_same
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -34,6 +35,7 @@ module fu_vtx_in_newest #(
   output wire newest_present;
   output wire [ID_WIDTH-1:0] newest_id;
   output wire [LINKS-1:0] link_older;
+  output wire [LINKS-2:0] link_same;
 
   // ---------------------------------------------------------------------------
   // Modular age
@@ -88,20 +90,26 @@ module fu_vtx_in_newest #(
 
             if (level == 1) begin : g_registered
               reg older_q;
+              reg same_q;
               wire older_next = older(
                   link_next_id[2*entry*ID_WIDTH+:ID_WIDTH],
                   link_next_id[(2*entry+1)*ID_WIDTH+:ID_WIDTH]
               );
+              wire same_next = (link_next_id[2*entry*ID_WIDTH+:ID_WIDTH]
+                                == link_next_id[(2*entry+1)*ID_WIDTH+:ID_WIDTH]);
 
               always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
                   older_q <= 1'b0;
+                  same_q  <= 1'b1;
                 end else begin
                   older_q <= older_next;
+                  same_q  <= same_next;
                 end
               end
 
-              assign left_older = older_q;
+              assign left_older         = older_q;
+              assign link_same[2*entry] = same_q;
             end else if (level == 2) begin : g_registered_quad
               // Left entry holds links 4e and 4e+1, right entry 4e+2 and,
               // when it exists, 4e+3.
@@ -128,6 +136,21 @@ module fu_vtx_in_newest #(
                   end
                 end
               end
+
+              // Links 4e+1 and 4e+2 are neighbours across the pair boundary
+              reg same_q;
+              wire same_next = (link_next_id[(4*entry+1)*ID_WIDTH+:ID_WIDTH]
+                                == link_next_id[(4*entry+2)*ID_WIDTH+:ID_WIDTH]);
+
+              always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                  same_q <= 1'b1;
+                end else begin
+                  same_q <= same_next;
+                end
+              end
+
+              assign link_same[4*entry+1] = same_q;
 
               if (RIGHT_LINKS == 2) begin : g_right_pair
                 wire right_pick = g_level[1].pick[2*entry+1];
@@ -163,6 +186,19 @@ module fu_vtx_in_newest #(
       assign link_older[link] = link_present[link] & older(
           link_id[link*ID_WIDTH+:ID_WIDTH], newest_id
       );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Neighbour IDs
+  // ---------------------------------------------------------------------------
+  // link_same[i] holds when links i and i+1 store one ID. The pairs inside a
+  // first-level entry and across the middle of a second-level entry come from
+  // the registered tree tests, and only the rest compare in the cycle.
+  generate
+    for (link = 3; link < LINKS - 1; link = link + 4) begin : g_same
+      assign link_same[link] = (link_id[link*ID_WIDTH+:ID_WIDTH]
+                                == link_id[(link+1)*ID_WIDTH+:ID_WIDTH]);
     end
   endgenerate
 
