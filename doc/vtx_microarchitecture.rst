@@ -86,7 +86,7 @@ Each link has a frame tracker (``fu_vtx_in_frame``) with an open and a pending b
 
 The newest pending ID (``fu_vtx_in_newest``) follows the fixed pair tree of the datasheet, and each pending link is then compared with its result. A stored ID changes only when a header is framed, so the IDs of cycle X are known in cycle X - 1. Each frame tracker gives this next ID, the input of its ID register, on ``frame_next_id``. The comparisons of the first level (links 2i and 2i + 1) and of the second level (the four link pairs under each node) are registered from these next IDs. The pending bits of cycle X then only steer the selections of those levels, and only the upper levels and the final comparison with N compare in the cycle. This keeps the recurrence from the pending bits through the discard back to the pending bits within one cycle at 425 MHz. For 18 links the tree holds 25 registered comparisons, against the 153 of a pairwise test. No extra test for a pending set of one ID is needed, because no pending frame is then older than N.
 
-The close is taken in C + 2 when every link is pending, every ID equals that of link 0 and ENABLE was set two cycles earlier. The IDs are equal when every neighbour pair of links holds one ID. Of the 17 neighbour pairs of 18 links, the 9 first-level pairs and the 4 pairs across the middle of a second-level entry are registered from the next IDs next to the tree's tests, and the other 4 compare in the cycle. The spacing counter counts cycles since the last accept and saturates at 63, starting there after reset. The take is accepted when the counter has reached 62 and no accept is in the cycle, so ``in_accept`` leaves a flop in C + 3. The fill bank flips with the edge ending C + 3, and the descriptor is loaded with the same edge, so it holds the bank that was filled, the event ID and CAPACITY and RANGE captured at the take, and WINDOW, VERTEX_MIN_SUM and OUTPUT_MODE from ``csr_*`` of C + 3. FRAMING and DISCARD are collected from the previous accept edge. The older-ID discards of a cycle are registered as a vector and reduced in the pulse cycle, which keeps the wide OR off the path through the newest-ID tree. ``in_error_framing`` therefore leaves a small OR of flops, and it reports the discards of the edge before it. The pulse in C + 4 reports discards with the accept edge, which still belong to the closing event, so the FRAMING bit of the descriptor takes that pulse in the close cycle itself and keeps it from then on.
+The close is taken in C + 2 when every link is pending, every ID equals that of link 0 and ENABLE was set two cycles earlier. The IDs are equal when every neighbour pair of links holds one ID. Of the 17 neighbour pairs of 18 links, the 9 first-level pairs and the 4 pairs across the middle of a second-level entry are registered from the next IDs beside the tree's own tests, and the other 4 compare in the cycle. The spacing counter counts cycles since the last accept and saturates at 63, starting there after reset. The take is accepted when the counter has reached 62 and no accept is in the cycle, so ``in_accept`` leaves a flop in C + 3. The fill bank flips with the edge ending C + 3, and the descriptor is loaded with the same edge, so it holds the bank that was filled, the event ID and CAPACITY and RANGE captured at the take, and WINDOW, VERTEX_MIN_SUM and OUTPUT_MODE from ``csr_*`` of C + 3. FRAMING and DISCARD are collected from the previous accept edge. The older-ID discards of a cycle are registered as a vector and reduced in the pulse cycle, which keeps the wide OR off the path through the newest-ID tree. ``in_error_framing`` therefore leaves a small OR of flops, and it reports the discards of the edge before it. The pulse in C + 4 reports discards with the accept edge, which still belong to the closing event, so the FRAMING bit of the descriptor takes that pulse in the close cycle itself and keeps it from then on.
 
 The histogram word is b / 5 and the lane b mod 5, both formed between P2 and P3 by a restoring division of eight steps. Each step takes one bin bit, from the top down, and is a small function of that bit and the three-bit remainder, which stays below 5, so the division needs neither a multiplier nor an adder. Selection and weight are left to fu_vtx_hist, which applies the active configuration of the histogram stage, so P2 and P3 carry pT, quality, the bin and then the word and lane of each link.
 
