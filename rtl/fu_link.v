@@ -5,10 +5,11 @@
 `include "fu_defaults.vh"
 
 module fu_link #(
-    parameter TRACKS   = `FU_TRACKS,
-    parameter HADRONIC = `FU_HADRONIC,
-    parameter EM       = `FU_EM,
-    parameter MUONS    = `FU_MUONS
+    parameter TRACKS     = `FU_TRACKS,
+    parameter HADRONIC   = `FU_HADRONIC,
+    parameter EM         = `FU_EM,
+    parameter MUONS      = `FU_MUONS,
+    parameter LINK_LANES = `FU_LINK_LANES
 ) (
     clk,
     rst_n,
@@ -39,17 +40,65 @@ module fu_link #(
   `include "fu_csr_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam LANES = (HADRONIC > EM + MUONS) ? HADRONIC : EM + MUONS;
-  localparam LANE_BUS_WIDTH = (HADRONIC + EM + MUONS) * LANE_RECORD_WIDTH;
-  localparam LANE_INDEX_WIDTH = 5;
+  localparam LANES = LINK_LANES;
+  localparam RECORDS = HADRONIC + EM + MUONS;
+  localparam LANE_BUS_WIDTH = RECORDS * LANE_RECORD_WIDTH;
+  localparam LANE_INDEX_WIDTH = (LANES > 1) ? $clog2(LANES) : 1;
   localparam TREE_PAYLOAD_WIDTH = 1 + LANE_INDEX_WIDTH;
+  localparam EM_PASSES = (EM + MUONS + LANES - 1) / LANES;
+  localparam HADRONIC_PASSES = (HADRONIC + LANES - 1) / LANES;
+  localparam PASSES = EM_PASSES + HADRONIC_PASSES;
+  localparam PASS_WIDTH = (PASSES > 2) ? $clog2(PASSES) : 1;
+  localparam PASS_CODES = 1 << PASS_WIDTH;
+  localparam RESULT_DELAY = 8;
+  localparam LAST_PASS_START = LINK_START_OFFSET - RESULT_DELAY;
+  localparam PASS_STRIDE = (PASSES > 1) ? LAST_PASS_START / (PASSES - 1) : LAST_PASS_START;
   localparam PASS_CYCLES = 30;
   localparam [CLUSTER_INDEX_WIDTH-1:0] EM_BASE = 20;
+  localparam STRIDE_LAST_NUMBER = PASS_STRIDE - 1;
+  localparam LONG_LAST_NUMBER = LAST_PASS_START - (PASSES - 2) * PASS_STRIDE - 1;
+  localparam [TRACK_INDEX_WIDTH-1:0] STRIDE_LAST = STRIDE_LAST_NUMBER[TRACK_INDEX_WIDTH-1:0];
+  localparam [TRACK_INDEX_WIDTH-1:0] LONG_LAST = LONG_LAST_NUMBER[TRACK_INDEX_WIDTH-1:0];
   localparam [TRACK_INDEX_WIDTH-1:0] PASS_LAST = PASS_CYCLES - 1;
+  localparam FINAL_PASS_NUMBER = PASSES - 1;
+  localparam LONG_PASS_NUMBER = PASSES - 2;
+  localparam [PASS_WIDTH-1:0] FINAL_PASS = FINAL_PASS_NUMBER[PASS_WIDTH-1:0];
+  localparam [PASS_WIDTH-1:0] LONG_PASS = LONG_PASS_NUMBER[PASS_WIDTH-1:0];
+  localparam [PASS_WIDTH-1:0] FIRST_HADRONIC_PASS = EM_PASSES[PASS_WIDTH-1:0];
+  localparam FINAL_BASE_NUMBER = (HADRONIC_PASSES - 1) * LANES;
+  localparam [CLUSTER_INDEX_WIDTH-1:0] FINAL_BASE = FINAL_BASE_NUMBER[CLUSTER_INDEX_WIDTH-1:0];
   localparam TRACK_LAST_NUMBER = TRACKS - 1;
   localparam [TRACK_INDEX_WIDTH-1:0] TRACK_LAST = TRACK_LAST_NUMBER[TRACK_INDEX_WIDTH-1:0];
-  localparam BUFFER_WIDTH = 1 + CUT_WIDTH + LANE_INDEX_WIDTH;
+  localparam ITEMS = (EM > HADRONIC) ? EM : HADRONIC;
+  localparam ITEM_WIDTH = (ITEMS > 1) ? $clog2(ITEMS) : 1;
+  localparam HADRONIC_STORED = (HADRONIC_PASSES > 1) ? 1 : 0;
+  localparam BUFFER_WIDTH = 1 + CUT_WIDTH + ITEM_WIDTH + 2 * HADRONIC_STORED;
   localparam BUFFER_ADDRESS_WIDTH = $clog2(TRACKS);
+
+  // Record of a lane in a pass, -1 for an idle lane
+  function integer lane_record;
+    input integer pass_number;
+    input integer lane_number;
+    integer item;
+    begin
+      if (pass_number < EM_PASSES) begin
+        item        = pass_number * LANES + lane_number;
+        lane_record = (item < EM + MUONS) ? HADRONIC + item : -1;
+      end else begin
+        item        = (pass_number - EM_PASSES) * LANES + lane_number;
+        lane_record = (item < HADRONIC) ? item : -1;
+      end
+    end
+  endfunction
+
+  // Number of the first item of a pass within its cluster list
+  function integer pass_base;
+    input integer pass_number;
+    begin
+      if (pass_number < EM_PASSES) pass_base = pass_number * LANES;
+      else pass_base = (pass_number - EM_PASSES) * LANES;
+    end
+  endfunction
 
   input wire clk;
   input wire rst_n;
@@ -135,75 +184,76 @@ module fu_link #(
   assign link_descriptor = event_descriptor;
 
   // ---------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------
+  generate
+    // The tree and the lane index hold at most 32 lanes
+    if (LANES < 1 || LANES > 32) begin : g_lanes_check
+      fu_link_error_lanes_out_of_range u_error ();
+    end
+    // Every pass but the last reads TRACKS slots before the next one starts
+    if (PASS_STRIDE < TRACKS || PASS_STRIDE < 2) begin : g_passes_check
+      fu_link_error_passes_exceed_schedule u_error ();
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // Lane registers
   // ---------------------------------------------------------------------------
-  // Pass one holds the EM clusters and then the muons, pass two the hadronic
-  // clusters. A lane of the event is last read at T0 + 60, before the next
-  // close at T0 + 63 at the earliest, so one copy is enough.
-  wire [LANES*COORD_WIDTH-1:0] pass_one_eta;
-  wire [LANES*COORD_WIDTH-1:0] pass_one_phi;
-  wire [LANES*COORD_WIDTH-1:0] pass_two_eta;
-  wire [LANES*COORD_WIDTH-1:0] pass_two_phi;
-  wire [            LANES-1:0] close_pass_one_valid;
-  wire [            LANES-1:0] close_pass_two_valid;
-  wire [            LANES-1:0] close_pass_two_em;
-  wire [            MUONS-1:0] close_muon_valid;
-  reg  [            LANES-1:0] pass_one_cluster_valid;
-  reg  [            LANES-1:0] pass_two_cluster_valid;
-  reg  [            LANES-1:0] pass_two_em;
-  reg  [            MUONS-1:0] muon_valid;
+  // The EM clusters and then the muons take the first passes, the hadronic
+  // clusters the rest. A lane of the event is last read at T0 + 60, before
+  // the next close at T0 + 63 at the earliest, so one copy is enough.
+  wire [  RECORDS*COORD_WIDTH-1:0] record_eta;
+  wire [  RECORDS*COORD_WIDTH-1:0] record_phi;
+  wire [         PASSES*LANES-1:0] close_lane_valid;
+  wire [HADRONIC_PASSES*LANES-1:0] close_lane_em;
+  wire [                MUONS-1:0] close_muon_valid;
+  reg  [         PASSES*LANES-1:0] lane_cluster_valid;
+  reg  [HADRONIC_PASSES*LANES-1:0] lane_em;
+  reg  [                MUONS-1:0] muon_valid;
 
+  genvar record;
+  genvar pass;
   genvar lane;
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_load
-      if (lane < EM + MUONS) begin : g_pass_one
-        localparam RECORD = (HADRONIC + lane) * LANE_RECORD_WIDTH;
-        reg [COORD_WIDTH-1:0] eta_q;
-        reg [COORD_WIDTH-1:0] phi_q;
+    for (record = 0; record < RECORDS; record = record + 1) begin : g_record
+      localparam RECORD_LSB = record * LANE_RECORD_WIDTH;
+      reg [COORD_WIDTH-1:0] eta_q;
+      reg [COORD_WIDTH-1:0] phi_q;
 
-        always @(posedge clk) begin
-          if (in_close) begin
-            eta_q <= in_lane_records[RECORD+LANE_RECORD_ETA_LSB+:COORD_WIDTH];
-            phi_q <= in_lane_records[RECORD+LANE_RECORD_PHI_LSB+:COORD_WIDTH];
-          end
+      always @(posedge clk) begin
+        if (in_close) begin
+          eta_q <= in_lane_records[RECORD_LSB+LANE_RECORD_ETA_LSB+:COORD_WIDTH];
+          phi_q <= in_lane_records[RECORD_LSB+LANE_RECORD_PHI_LSB+:COORD_WIDTH];
         end
-
-        assign pass_one_eta[lane*COORD_WIDTH+:COORD_WIDTH] = eta_q;
-        assign pass_one_phi[lane*COORD_WIDTH+:COORD_WIDTH] = phi_q;
-      end else begin : g_pass_one_idle
-        assign pass_one_eta[lane*COORD_WIDTH+:COORD_WIDTH] = {COORD_WIDTH{1'b0}};
-        assign pass_one_phi[lane*COORD_WIDTH+:COORD_WIDTH] = {COORD_WIDTH{1'b0}};
       end
 
-      if (lane < EM) begin : g_em_valid
-        localparam [EM_COUNT_WIDTH-1:0] EM_INDEX = lane;
-        assign close_pass_one_valid[lane] = close_barrel & (close_em_count > EM_INDEX);
-      end else begin : g_em_idle
-        assign close_pass_one_valid[lane] = 1'b0;
-      end
+      assign record_eta[record*COORD_WIDTH+:COORD_WIDTH] = eta_q;
+      assign record_phi[record*COORD_WIDTH+:COORD_WIDTH] = phi_q;
+    end
 
-      if (lane < HADRONIC) begin : g_pass_two
-        localparam RECORD = lane * LANE_RECORD_WIDTH;
-        localparam [HADRONIC_COUNT_WIDTH-1:0] HADRONIC_INDEX = lane;
-        reg [COORD_WIDTH-1:0] eta_q;
-        reg [COORD_WIDTH-1:0] phi_q;
+    for (pass = 0; pass < PASSES; pass = pass + 1) begin : g_pass_load
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_load
+        localparam SLOT = pass * LANES + lane;
+        localparam RECORD = lane_record(pass, lane);
 
-        always @(posedge clk) begin
-          if (in_close) begin
-            eta_q <= in_lane_records[RECORD+LANE_RECORD_ETA_LSB+:COORD_WIDTH];
-            phi_q <= in_lane_records[RECORD+LANE_RECORD_PHI_LSB+:COORD_WIDTH];
-          end
+        if (pass < EM_PASSES && RECORD >= 0 && RECORD < HADRONIC + EM) begin : g_em
+          localparam EM_NUMBER = RECORD - HADRONIC;
+          localparam [EM_COUNT_WIDTH-1:0] EM_INDEX = EM_NUMBER[EM_COUNT_WIDTH-1:0];
+          assign close_lane_valid[SLOT] = close_barrel & (close_em_count > EM_INDEX);
+        end else if (pass >= EM_PASSES && RECORD >= 0) begin : g_hadronic
+          localparam [HADRONIC_COUNT_WIDTH-1:0] HADRONIC_INDEX = RECORD[HADRONIC_COUNT_WIDTH-1:0];
+          assign close_lane_valid[SLOT] = close_tracked & (close_hadronic_count > HADRONIC_INDEX);
+        end else begin : g_idle
+          assign close_lane_valid[SLOT] = 1'b0;
         end
 
-        assign pass_two_eta[lane*COORD_WIDTH+:COORD_WIDTH] = eta_q;
-        assign pass_two_phi[lane*COORD_WIDTH+:COORD_WIDTH] = phi_q;
-        assign close_pass_two_valid[lane] = close_tracked & (close_hadronic_count > HADRONIC_INDEX);
-        assign close_pass_two_em[lane] = close_endcap & in_lane_records[RECORD+LANE_RECORD_EM_BIT];
-      end else begin : g_pass_two_idle
-        assign pass_two_eta[lane*COORD_WIDTH+:COORD_WIDTH] = {COORD_WIDTH{1'b0}};
-        assign pass_two_phi[lane*COORD_WIDTH+:COORD_WIDTH] = {COORD_WIDTH{1'b0}};
-        assign close_pass_two_valid[lane] = 1'b0;
-        assign close_pass_two_em[lane] = 1'b0;
+        if (pass >= EM_PASSES && RECORD >= 0) begin : g_hadronic_em
+          assign close_lane_em[SLOT-EM_PASSES*LANES] = close_endcap
+              & in_lane_records[RECORD*LANE_RECORD_WIDTH+LANE_RECORD_EM_BIT];
+        end else if (pass >= EM_PASSES) begin : g_idle_em
+          assign close_lane_em[SLOT-EM_PASSES*LANES] = 1'b0;
+        end
       end
     end
   endgenerate
@@ -219,45 +269,59 @@ module fu_link #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_one_cluster_valid <= {LANES{1'b0}};
-      pass_two_cluster_valid <= {LANES{1'b0}};
-      muon_valid             <= {MUONS{1'b0}};
+      lane_cluster_valid <= {(PASSES * LANES) {1'b0}};
+      muon_valid         <= {MUONS{1'b0}};
     end else if (in_close) begin
-      pass_one_cluster_valid <= close_pass_one_valid;
-      pass_two_cluster_valid <= close_pass_two_valid;
-      muon_valid             <= close_muon_valid;
+      lane_cluster_valid <= close_lane_valid;
+      muon_valid         <= close_muon_valid;
     end
   end
 
   always @(posedge clk) begin
     if (in_close) begin
-      pass_two_em <= close_pass_two_em;
+      lane_em <= close_lane_em;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Track read sequencer
   // ---------------------------------------------------------------------------
-  // Slot 0 of pass one is read in the close cycle itself, so the first read
-  // is driven straight from the close strobe and the incoming descriptor.
-  reg                         sequence_active;
-  reg                         sequence_pass;
-  reg [TRACK_INDEX_WIDTH-1:0] sequence_slot;
+  // Slot 0 of the first pass is read in the close cycle itself, so the first
+  // read is driven straight from the close strobe and the incoming descriptor.
+  // Passes start PASS_STRIDE apart, the one before the last runs up to
+  // LAST_PASS_START, and the last runs PASS_CYCLES.
+  reg                          sequence_active;
+  reg  [       PASS_WIDTH-1:0] sequence_pass;
+  reg  [TRACK_INDEX_WIDTH-1:0] sequence_slot;
+  wire                         sequence_pass_end;
+
+  generate
+    if (PASSES > 2) begin : g_stride_passes
+      assign sequence_pass_end = (sequence_pass < LONG_PASS) ? (sequence_slot == STRIDE_LAST)
+                               : (sequence_pass == LONG_PASS) ? (sequence_slot == LONG_LAST)
+                               : (sequence_slot == PASS_LAST);
+    end else begin : g_two_passes
+      assign sequence_pass_end = (sequence_pass == LONG_PASS) ? (sequence_slot == LONG_LAST)
+                               : (sequence_slot == PASS_LAST);
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sequence_active <= 1'b0;
-      sequence_pass   <= 1'b0;
+      sequence_pass   <= {PASS_WIDTH{1'b0}};
       sequence_slot   <= {TRACK_INDEX_WIDTH{1'b0}};
     end else if (in_close) begin
       sequence_active <= 1'b1;
-      sequence_pass   <= 1'b0;
+      sequence_pass   <= {PASS_WIDTH{1'b0}};
       sequence_slot   <= {{(TRACK_INDEX_WIDTH - 1) {1'b0}}, 1'b1};
     end else if (sequence_active) begin
-      if (sequence_slot == PASS_LAST) begin
+      if (sequence_pass_end) begin
         sequence_slot   <= {TRACK_INDEX_WIDTH{1'b0}};
-        sequence_pass   <= 1'b1;
-        sequence_active <= ~sequence_pass;
+        sequence_active <= (sequence_pass != FINAL_PASS);
+        if (sequence_pass != FINAL_PASS) begin
+          sequence_pass <= sequence_pass + 1'b1;
+        end
       end else begin
         sequence_slot <= sequence_slot + 1'b1;
       end
@@ -265,7 +329,7 @@ module fu_link #(
   end
 
   wire issue_s0 = in_close | (sequence_active & (sequence_slot <= TRACK_LAST));
-  wire issue_pass_s0 = ~in_close & sequence_pass;
+  wire [PASS_WIDTH-1:0] issue_pass_s0 = in_close ? {PASS_WIDTH{1'b0}} : sequence_pass;
   wire [TRACK_INDEX_WIDTH-1:0] issue_slot_s0 = in_close ? {TRACK_INDEX_WIDTH{1'b0}} : sequence_slot;
 
   assign link_track_read_enable  = issue_s0;
@@ -277,7 +341,7 @@ module fu_link #(
   // ---------------------------------------------------------------------------
   // Stage sN is N cycles after the read of the slot
   reg [7:1] slot_valid;
-  reg [7:1] slot_pass;
+  reg [7*PASS_WIDTH-1:0] slot_pass;
   reg [TRACK_INDEX_WIDTH-1:0] slot_index[1:7];
   reg [7:2] track_valid;
 
@@ -290,11 +354,11 @@ module fu_link #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid  <= 7'd0;
-      slot_pass   <= 7'd0;
+      slot_pass   <= {(7 * PASS_WIDTH) {1'b0}};
       track_valid <= 6'd0;
     end else begin
       slot_valid  <= {slot_valid[6:1], issue_s0};
-      slot_pass   <= {slot_pass[6:1], issue_pass_s0};
+      slot_pass   <= {slot_pass[6*PASS_WIDTH-1:0], issue_pass_s0};
       track_valid <= {track_valid[6:2], track_valid_s1};
     end
   end
@@ -309,6 +373,20 @@ module fu_link #(
     slot_index[7] <= slot_index[6];
   end
 
+  wire [PASS_WIDTH-1:0] pass_s1 = slot_pass[0+:PASS_WIDTH];
+  wire [PASS_WIDTH-1:0] pass_s3 = slot_pass[2*PASS_WIDTH+:PASS_WIDTH];
+  wire [PASS_WIDTH-1:0] pass_s5 = slot_pass[4*PASS_WIDTH+:PASS_WIDTH];
+  wire [PASS_WIDTH-1:0] pass_s6 = slot_pass[5*PASS_WIDTH+:PASS_WIDTH];
+  wire [PASS_WIDTH-1:0] pass_s7 = slot_pass[6*PASS_WIDTH+:PASS_WIDTH];
+  wire [    PASSES-1:0] pass_select_s3;
+
+  generate
+    for (pass = 0; pass < PASSES; pass = pass + 1) begin : g_pass_select
+      localparam [PASS_WIDTH-1:0] PASS_NUMBER = pass;
+      assign pass_select_s3[pass] = (pass_s3 == PASS_NUMBER);
+    end
+  endgenerate
+
   // ---------------------------------------------------------------------------
   // Distance lanes
   // ---------------------------------------------------------------------------
@@ -318,15 +396,26 @@ module fu_link #(
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [PASS_CODES*COORD_WIDTH-1:0] pass_eta;
+      wire [PASS_CODES*COORD_WIDTH-1:0] pass_phi;
+
+      for (pass = 0; pass < PASS_CODES; pass = pass + 1) begin : g_pass
+        localparam RECORD = (pass < PASSES) ? lane_record(pass, lane) : -1;
+        if (RECORD >= 0) begin : g_record
+          assign pass_eta[pass*COORD_WIDTH+:COORD_WIDTH] = record_eta[RECORD*COORD_WIDTH+:COORD_WIDTH];
+          assign pass_phi[pass*COORD_WIDTH+:COORD_WIDTH] = record_phi[RECORD*COORD_WIDTH+:COORD_WIDTH];
+        end else begin : g_idle
+          assign pass_eta[pass*COORD_WIDTH+:COORD_WIDTH] = {COORD_WIDTH{1'b0}};
+          assign pass_phi[pass*COORD_WIDTH+:COORD_WIDTH] = {COORD_WIDTH{1'b0}};
+        end
+      end
+
       fu_link_lane u_lane (
           .clk             (clk),
-          .pass_two_s1     (slot_pass[1]),
           .track_eta_s1    (track_eta_s1),
           .track_phi_s1    (track_phi_s1),
-          .pass_one_eta    (pass_one_eta[lane*COORD_WIDTH+:COORD_WIDTH]),
-          .pass_one_phi    (pass_one_phi[lane*COORD_WIDTH+:COORD_WIDTH]),
-          .pass_two_eta    (pass_two_eta[lane*COORD_WIDTH+:COORD_WIDTH]),
-          .pass_two_phi    (pass_two_phi[lane*COORD_WIDTH+:COORD_WIDTH]),
+          .lane_eta_s1     (pass_eta[pass_s1*COORD_WIDTH+:COORD_WIDTH]),
+          .lane_phi_s1     (pass_phi[pass_s1*COORD_WIDTH+:COORD_WIDTH]),
           .lane_distance_s3(lane_distance_s3[lane*DR2_WIDTH+:DR2_WIDTH])
       );
     end
@@ -338,23 +427,31 @@ module fu_link #(
   wire [                   LANES-1:0] candidate_valid_s3;
   wire [         LANES*CUT_WIDTH-1:0] candidate_key_s3;
   wire [LANES*TREE_PAYLOAD_WIDTH-1:0] candidate_payload_s3;
-  wire                                pass_one_s3 = slot_valid[3] & ~slot_pass[3];
-  wire                                pass_two_s3 = slot_valid[3] & slot_pass[3];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_candidate
       localparam [LANE_INDEX_WIDTH-1:0] LANE_INDEX = lane;
+      wire [PASSES-1:0] pass_valid;
+      wire [PASSES-1:0] pass_em;
       wire [DR2_WIDTH-1:0] distance_s3 = lane_distance_s3[lane*DR2_WIDTH+:DR2_WIDTH];
-      wire lane_valid_s3 = (pass_one_s3 & pass_one_cluster_valid[lane])
-                         | (pass_two_s3 & pass_two_cluster_valid[lane]);
 
-      assign candidate_valid_s3[lane] = lane_valid_s3 & track_valid[3]
+      // EM list lanes are always em
+      for (pass = 0; pass < PASSES; pass = pass + 1) begin : g_pass
+        assign pass_valid[pass] = pass_select_s3[pass] & lane_cluster_valid[pass*LANES+lane];
+        if (pass < EM_PASSES) begin : g_em
+          assign pass_em[pass] = pass_select_s3[pass];
+        end else begin : g_hadronic
+          assign pass_em[pass] = pass_select_s3[pass] & lane_em[(pass-EM_PASSES)*LANES+lane];
+        end
+      end
+
+      assign candidate_valid_s3[lane] = slot_valid[3] & (|pass_valid) & track_valid[3]
                                       & (distance_s3 <= {1'b0, event_cluster_cut});
 
       // A distance within the cut fits the cut width, so keys drop the top bit
       assign candidate_key_s3[lane*CUT_WIDTH+:CUT_WIDTH] = distance_s3[CUT_WIDTH-1:0];
       assign candidate_payload_s3[lane*TREE_PAYLOAD_WIDTH+:TREE_PAYLOAD_WIDTH] = {
-        ~slot_pass[3] | pass_two_em[lane], LANE_INDEX
+        |pass_em, LANE_INDEX
       };
     end
   endgenerate
@@ -378,17 +475,24 @@ module fu_link #(
       .best_payload     (best_payload_s6)
   );
 
-  // ---------------------------------------------------------------------------
-  // Pass one best per track
-  // ---------------------------------------------------------------------------
-  // Pass one writes slot t at T0 + t + 6 and pass two reads it at T0 + t + 35,
-  // so the next event's writes from T0 + 69 never meet this event's reads.
-  wire buffer_write_enable = slot_valid[6] & ~slot_pass[6];
-  wire [BUFFER_ADDRESS_WIDTH-1:0] buffer_write_address = slot_index[6][BUFFER_ADDRESS_WIDTH-1:0];
-  wire [BUFFER_WIDTH-1:0] buffer_write_data = {
-    best_valid_s6, best_distance_s6, best_payload_s6[LANE_INDEX_WIDTH-1:0]
+  wire best_em_s6 = best_payload_s6[LANE_INDEX_WIDTH];
+  wire [CLUSTER_INDEX_WIDTH-1:0] best_lane_s6 = {
+    {(CLUSTER_INDEX_WIDTH - LANE_INDEX_WIDTH) {1'b0}}, best_payload_s6[LANE_INDEX_WIDTH-1:0]
   };
-  wire buffer_read_enable = slot_valid[5] & slot_pass[5];
+
+  // ---------------------------------------------------------------------------
+  // Best cluster per track
+  // ---------------------------------------------------------------------------
+  // Every pass but the last writes slot t at its start + t + 6, and every
+  // pass but the first reads it at its start + t + 5, so a pass PASS_STRIDE
+  // after the writer reads it. The next event's writes from T0 + 69 never
+  // meet this event's reads. A record holds the valid bit, the distance, the
+  // number within its list and, where hadronic passes write, the list and
+  // the em bit.
+  wire buffer_write_enable = slot_valid[6] & (pass_s6 != FINAL_PASS);
+  wire [BUFFER_ADDRESS_WIDTH-1:0] buffer_write_address = slot_index[6][BUFFER_ADDRESS_WIDTH-1:0];
+  wire [BUFFER_WIDTH-1:0] buffer_write_data;
+  wire buffer_read_enable = slot_valid[5] & (pass_s5 != {PASS_WIDTH{1'b0}});
   wire [BUFFER_ADDRESS_WIDTH-1:0] buffer_read_address = slot_index[5][BUFFER_ADDRESS_WIDTH-1:0];
   wire [BUFFER_WIDTH-1:0] buffer_read_data;
 
@@ -396,7 +500,7 @@ module fu_link #(
       .DEPTH        (TRACKS),
       .WIDTH        (BUFFER_WIDTH),
       .ADDRESS_WIDTH(BUFFER_ADDRESS_WIDTH)
-  ) u_pass_one_buffer (
+  ) u_best_buffer (
       .clk          (clk),
       .write_enable (buffer_write_enable),
       .write_address(buffer_write_address),
@@ -406,52 +510,119 @@ module fu_link #(
       .read_data    (buffer_read_data)
   );
 
+  wire stored_valid_s6 = buffer_read_data[BUFFER_WIDTH-1];
+  wire [CUT_WIDTH-1:0] stored_distance_s6 = buffer_read_data[BUFFER_WIDTH-2-:CUT_WIDTH];
+  wire [ITEM_WIDTH-1:0] stored_item_s6 = buffer_read_data[ITEM_WIDTH-1+2*HADRONIC_STORED:2*HADRONIC_STORED];
+  wire stored_list_em_s6;
+  wire stored_em_s6;
+
+  generate
+    if (HADRONIC_STORED) begin : g_stored_list
+      assign stored_list_em_s6 = buffer_read_data[1];
+      assign stored_em_s6      = buffer_read_data[0];
+    end else begin : g_stored_em
+      assign stored_list_em_s6 = 1'b1;
+      assign stored_em_s6      = 1'b1;
+    end
+  endgenerate
+
   // ---------------------------------------------------------------------------
   // Pass combine
   // ---------------------------------------------------------------------------
-  // Hadronic indices are below every EM index, so the pass-two cluster wins
-  // a tie.
-  wire pass_one_valid_s6 = buffer_read_data[BUFFER_WIDTH-1];
-  wire [CUT_WIDTH-1:0] pass_one_distance_s6 = buffer_read_data[LANE_INDEX_WIDTH+:CUT_WIDTH];
-  wire [LANE_INDEX_WIDTH-1:0] pass_one_lane_s6 = buffer_read_data[LANE_INDEX_WIDTH-1:0];
-  wire                        choose_pass_two_s6 = best_valid_s6
-                                                 & (~pass_one_valid_s6 | (best_distance_s6 <= pass_one_distance_s6));
+  // Ties go to the lower cluster index as in one comparison over all lanes.
+  // Within a list an earlier pass holds the lower numbers, and every hadronic
+  // index is below every EM index.
+  generate
+    if (PASSES > 2) begin : g_write_combine
+      wire [PASS_CODES*CLUSTER_INDEX_WIDTH-1:0] pass_bases;
+
+      for (pass = 0; pass < PASS_CODES; pass = pass + 1) begin : g_base
+        localparam BASE_NUMBER = (pass < PASSES) ? pass_base(pass) : 0;
+        localparam [CLUSTER_INDEX_WIDTH-1:0] BASE = BASE_NUMBER[CLUSTER_INDEX_WIDTH-1:0];
+        assign pass_bases[pass*CLUSTER_INDEX_WIDTH+:CLUSTER_INDEX_WIDTH] = BASE;
+      end
+
+      wire [CLUSTER_INDEX_WIDTH-1:0] tree_base_s6 = pass_bases[pass_s6*CLUSTER_INDEX_WIDTH+:CLUSTER_INDEX_WIDTH];
+      wire tree_hadronic_s6 = (pass_s6 >= FIRST_HADRONIC_PASS);
+      wire stored_live_s6 = stored_valid_s6 & (pass_s6 != {PASS_WIDTH{1'b0}});
+      wire tree_wins_tie_s6 = tree_hadronic_s6 & stored_list_em_s6;
+      wire choose_tree_s6 = best_valid_s6 & (~stored_live_s6
+          | (tree_wins_tie_s6 ? (best_distance_s6 <= stored_distance_s6) : (best_distance_s6 < stored_distance_s6)));
+      // Only the list number bits are stored
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CLUSTER_INDEX_WIDTH-1:0] tree_item_s6 = tree_base_s6 + best_lane_s6;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [BUFFER_WIDTH-2*HADRONIC_STORED-1:0] write_choice = choose_tree_s6
+          ? {best_valid_s6, best_distance_s6, tree_item_s6[ITEM_WIDTH-1:0]}
+          : {stored_live_s6, stored_distance_s6, stored_item_s6};
+
+      if (HADRONIC_STORED) begin : g_write_list
+        assign buffer_write_data = {
+          write_choice,
+          choose_tree_s6 ? {~tree_hadronic_s6, best_em_s6} : {stored_list_em_s6, stored_em_s6}
+        };
+      end else begin : g_write_em
+        assign buffer_write_data = write_choice;
+      end
+    end else begin : g_write_tree
+      assign buffer_write_data = {best_valid_s6, best_distance_s6, best_lane_s6[ITEM_WIDTH-1:0]};
+    end
+  endgenerate
+
+  // The last pass is hadronic, so its cluster wins a tie against an EM one
+  wire choose_final_s6 = best_valid_s6 & (~stored_valid_s6
+      | (stored_list_em_s6 ? (best_distance_s6 <= stored_distance_s6) : (best_distance_s6 < stored_distance_s6)));
+  wire [CLUSTER_INDEX_WIDTH-1:0] stored_number_s6 = {
+    {(CLUSTER_INDEX_WIDTH - ITEM_WIDTH) {1'b0}}, stored_item_s6
+  };
 
   reg combine_valid_s7;
   reg [CLUSTER_INDEX_WIDTH-1:0] combine_cluster_s7;
   reg combine_em_s7;
 
   always @(posedge clk) begin
-    combine_valid_s7 <= best_valid_s6 | pass_one_valid_s6;
-    if (choose_pass_two_s6) begin
-      combine_cluster_s7 <= {1'b0, best_payload_s6[LANE_INDEX_WIDTH-1:0]};
-      combine_em_s7      <= best_payload_s6[LANE_INDEX_WIDTH];
+    combine_valid_s7 <= best_valid_s6 | stored_valid_s6;
+    if (choose_final_s6) begin
+      combine_cluster_s7 <= FINAL_BASE + best_lane_s6;
+      combine_em_s7      <= best_em_s6;
     end else begin
-      combine_cluster_s7 <= EM_BASE + {1'b0, pass_one_lane_s6};
-      combine_em_s7      <= 1'b1;
+      combine_cluster_s7 <= stored_list_em_s6 ? EM_BASE + stored_number_s6 : stored_number_s6;
+      combine_em_s7      <= stored_em_s6;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Muon linking
   // ---------------------------------------------------------------------------
+  // Muon m follows the EM clusters in the lanes of the first passes
+  wire [                  MUONS-1:0] muon_update_s3;
+  wire [        MUONS*DR2_WIDTH-1:0] muon_distance_s3;
   wire [                  MUONS-1:0] muon_linked_valid;
   wire [MUONS*TRACK_INDEX_WIDTH-1:0] muon_linked_track;
   wire [                  MUONS-1:0] muon_match_s7;
+
+  generate
+    for (muon = 0; muon < MUONS; muon = muon + 1) begin : g_muon_lane
+      localparam MUON_PASS = (EM + muon) / LANES;
+      localparam MUON_LANE = (EM + muon) % LANES;
+      assign muon_update_s3[muon] = slot_valid[3] & pass_select_s3[MUON_PASS];
+      assign muon_distance_s3[muon*DR2_WIDTH+:DR2_WIDTH] = lane_distance_s3[MUON_LANE*DR2_WIDTH+:DR2_WIDTH];
+    end
+  endgenerate
 
   fu_link_muon #(
       .MUONS(MUONS)
   ) u_muon (
       .clk              (clk),
       .rst_n            (rst_n),
-      .update_s3        (pass_one_s3),
+      .update_s3        (muon_update_s3),
       .track_valid_s3   (track_valid[3]),
       .first_s3         (slot_index[3] == {TRACK_INDEX_WIDTH{1'b0}}),
       .last_s3          (slot_index[3] == TRACK_LAST),
       .track_s3         (slot_index[3]),
       .muon_valid       (muon_valid),
       .muon_cut         (event_muon_cut),
-      .muon_distance_s3 (lane_distance_s3[EM*DR2_WIDTH+:MUONS*DR2_WIDTH]),
+      .muon_distance_s3 (muon_distance_s3),
       .muon_linked_valid(muon_linked_valid),
       .muon_linked_track(muon_linked_track)
   );
@@ -481,7 +652,7 @@ module fu_link #(
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
-  wire result_slot_s7 = slot_valid[7] & slot_pass[7];
+  wire result_slot_s7 = slot_valid[7] & (pass_s7 == FINAL_PASS);
   wire result_valid_s7 = result_slot_s7 & track_valid[7];
 
   always @(posedge clk or negedge rst_n) begin

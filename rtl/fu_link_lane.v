@@ -5,13 +5,10 @@
 
 module fu_link_lane (
     clk,
-    pass_two_s1,
     track_eta_s1,
     track_phi_s1,
-    pass_one_eta,
-    pass_one_phi,
-    pass_two_eta,
-    pass_two_phi,
+    lane_eta_s1,
+    lane_phi_s1,
     lane_distance_s3
 );
 
@@ -26,13 +23,10 @@ module fu_link_lane (
   localparam SQUARE_WIDTH = 2 * MAGNITUDE_WIDTH;
 
   input wire clk;
-  input wire pass_two_s1;
   input wire [COORD_WIDTH-1:0] track_eta_s1;
   input wire [COORD_WIDTH-1:0] track_phi_s1;
-  input wire [COORD_WIDTH-1:0] pass_one_eta;
-  input wire [COORD_WIDTH-1:0] pass_one_phi;
-  input wire [COORD_WIDTH-1:0] pass_two_eta;
-  input wire [COORD_WIDTH-1:0] pass_two_phi;
+  input wire [COORD_WIDTH-1:0] lane_eta_s1;
+  input wire [COORD_WIDTH-1:0] lane_phi_s1;
   output reg [DR2_WIDTH-1:0] lane_distance_s3;
 
   function [MAGNITUDE_WIDTH-1:0] saturated_magnitude;
@@ -73,11 +67,8 @@ module fu_link_lane (
   // ---------------------------------------------------------------------------
   // Saturated deltas
   // ---------------------------------------------------------------------------
-  wire [    COORD_WIDTH-1:0] lane_eta_s1 = pass_two_s1 ? pass_two_eta : pass_one_eta;
-  wire [    COORD_WIDTH-1:0] lane_phi_s1 = pass_two_s1 ? pass_two_phi : pass_one_phi;
-
-  reg  [MAGNITUDE_WIDTH-1:0] eta_magnitude_s2;
-  reg  [MAGNITUDE_WIDTH-1:0] phi_magnitude_s2;
+  reg [MAGNITUDE_WIDTH-1:0] eta_magnitude_s2;
+  reg [MAGNITUDE_WIDTH-1:0] phi_magnitude_s2;
 
   always @(posedge clk) begin
     eta_magnitude_s2 <= saturated_magnitude(track_eta_s1, lane_eta_s1);

@@ -27,7 +27,7 @@ module fu_link_muon #(
 
   input wire clk;
   input wire rst_n;
-  input wire update_s3;
+  input wire [MUONS-1:0] update_s3;
   input wire track_valid_s3;
   input wire first_s3;
   input wire last_s3;
@@ -56,14 +56,14 @@ module fu_link_muon #(
 
       // Tracks arrive in index order, so a strict compare keeps the lower index.
       // A hit lies within the cut, so its distance fits the cut width.
-      assign hit_s3[muon] = update_s3 & track_valid_s3 & muon_valid[muon] & (distance_s3 <= {1'b0, muon_cut});
+      assign hit_s3[muon] = update_s3[muon] & track_valid_s3 & muon_valid[muon] & (distance_s3 <= {1'b0, muon_cut});
       assign take_s3[muon] = hit_s3[muon] & (first_s3 | ~best_valid[muon] |
                                              (distance_s3[CUT_WIDTH-1:0] < best_distance[muon*CUT_WIDTH+:CUT_WIDTH]));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           best_valid[muon] <= 1'b0;
-        end else if (update_s3 & first_s3) begin
+        end else if (update_s3[muon] & first_s3) begin
           best_valid[muon] <= hit_s3[muon];
         end else if (take_s3[muon]) begin
           best_valid[muon] <= 1'b1;
@@ -86,12 +86,14 @@ module fu_link_muon #(
   reg                   resolved_s5;
   reg [MUONS*MUONS-1:0] beaten_s5;
 
+  // Each muon updates in the pass of its lane, and the last muon sits in the
+  // last of these passes, so its last track closes the search of every muon.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resolved_s4 <= 1'b0;
       resolved_s5 <= 1'b0;
     end else begin
-      resolved_s4 <= update_s3 & last_s3;
+      resolved_s4 <= update_s3[MUONS-1] & last_s3;
       resolved_s5 <= resolved_s4;
     end
   end

@@ -10,6 +10,7 @@ module fu_top #(
     parameter EM         = `FU_EM,
     parameter MUONS      = `FU_MUONS,
     parameter PAIR_UNITS = `FU_PAIR_UNITS,
+    parameter LINK_LANES = `FU_LINK_LANES,
     parameter CANDIDATES = `FU_CANDIDATES
 ) (
     input wire clk,
@@ -238,10 +239,11 @@ module fu_top #(
   // Linker
   // ---------------------------------------------------------------------------
   fu_link #(
-      .TRACKS  (TRACKS),
-      .HADRONIC(HADRONIC),
-      .EM      (EM),
-      .MUONS   (MUONS)
+      .TRACKS    (TRACKS),
+      .HADRONIC  (HADRONIC),
+      .EM        (EM),
+      .MUONS     (MUONS),
+      .LINK_LANES(LINK_LANES)
   ) u_link (
       .clk                      (clk),
       .rst_n                    (rst_n_sync),

@@ -4,10 +4,11 @@
 // =============================================================================
 
 module fu_link_checker #(
-    parameter TRACKS   = 30,
-    parameter HADRONIC = 20,
-    parameter EM       = 15,
-    parameter MUONS    = 4
+    parameter TRACKS     = 30,
+    parameter HADRONIC   = 20,
+    parameter EM         = 15,
+    parameter MUONS      = 4,
+    parameter LINK_LANES = 20
 ) (
     clk,
     rst_n,
@@ -40,7 +41,11 @@ module fu_link_checker #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam PASS_CYCLES = 30;
-  localparam READ_CYCLES = 2 * PASS_CYCLES;
+  localparam PASSES = (EM + MUONS + LINK_LANES - 1) / LINK_LANES + (HADRONIC + LINK_LANES - 1) / LINK_LANES;
+  localparam LAST_PASS_START = LINK_START_OFFSET - 8;
+  localparam PASS_STRIDE = LAST_PASS_START / (PASSES - 1);
+  localparam LONG_PASS_START = (PASSES - 2) * PASS_STRIDE;
+  localparam READ_CYCLES = LAST_PASS_START + PASS_CYCLES;
   localparam EM_BASE = 20;
   localparam BUFFER_ADDRESS_WIDTH = $clog2(TRACKS);
   localparam GAP_WIDTH = 8;
@@ -142,9 +147,12 @@ module fu_link_checker #(
   wire [MUON_COUNT_WIDTH:0] window_muon_count = (MUON_COUNT_WIDTH + 1)'(
       window_descriptor[DESC_MUON_COUNT_LSB+:MUON_COUNT_WIDTH]);
   wire [TRACK_INDEX_WIDTH-1:0] window_index = link_start ? '0 : result_expected;
+  // Passes start PASS_STRIDE apart, and the one before the last runs up to
+  // the start of the last
   wire [TRACK_INDEX_WIDTH-1:0] read_slot = in_close ? '0
-      : (read_offset >= PASS_CYCLES) ? TRACK_INDEX_WIDTH'(read_offset - PASS_CYCLES)
-      : TRACK_INDEX_WIDTH'(read_offset);
+      : (read_offset >= LAST_PASS_START) ? TRACK_INDEX_WIDTH'(read_offset - LAST_PASS_START)
+      : (read_offset >= LONG_PASS_START) ? TRACK_INDEX_WIDTH'(read_offset - LONG_PASS_START)
+      : TRACK_INDEX_WIDTH'(read_offset % PASS_STRIDE);
   wire read_due = in_close | (read_window & (read_slot < TRACKS));
   wire read_bank = in_close ? in_descriptor[DESC_SLOT4_LSB] : close_descriptor[DESC_SLOT4_LSB];
 
@@ -278,8 +286,9 @@ module fu_link_checker #(
 endmodule
 
 bind fu_link fu_link_checker #(
-    .TRACKS  (TRACKS),
-    .HADRONIC(HADRONIC),
-    .EM      (EM),
-    .MUONS   (MUONS)
+    .TRACKS    (TRACKS),
+    .HADRONIC  (HADRONIC),
+    .EM        (EM),
+    .MUONS     (MUONS),
+    .LINK_LANES(LINK_LANES)
 ) u_checker (.*);

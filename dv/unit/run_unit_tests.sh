@@ -15,7 +15,7 @@ mkdir -p "$1"
 build_root=$(cd "$1" && pwd)
 build=$build_root/unit
 seed=${SEED:-1}
-units=" ${UNITS:-link puppi sort ram} "
+units=" ${UNITS:-link link_reduced puppi sort ram} "
 jobs=2
 passed=0
 failed=0
@@ -44,7 +44,7 @@ done
 # UNITS selects some of the testbenches, an unknown name fails
 for unit in $units; do
   case "$unit" in
-    link | puppi | sort | ram) ;;
+    link | link_reduced | puppi | sort | ram) ;;
     *) result "$unit" FAIL "unknown unit in UNITS" ;;
   esac
 done
@@ -52,16 +52,43 @@ done
 # -----------------------------------------------------------------------------
 # Linker, PUPPI and sorter testbenches
 # -----------------------------------------------------------------------------
-for unit in link puppi sort; do
-  [[ "$units" == *" $unit "* ]] || continue
-  unit_build=$build/$unit
+# link_reduced runs the linker testbench at the linker parameters of the
+# reduced build in syn/reduced.mk.
+reduced_sizes=$(sed -n 's/^FU_REDUCED_PARAMS *:= *//p' syn/reduced.mk 2>/dev/null)
+
+for run in link link_reduced puppi sort; do
+  [[ "$units" == *" $run "* ]] || continue
+  unit=${run%_reduced}
+  unit_build=$build/$run
+  generator_sizes=()
+  parameters=()
   mkdir -p "$unit_build/cases"
 
-  if ! python3 "dv/unit/$unit/gen_$unit.py" "$unit_build/cases" >"$unit_build/gen.log" 2>&1; then
-    result "${unit}_generator" FAIL "see $unit_build/gen.log"
+  if [ "$run" != "$unit" ]; then
+    set -- $reduced_sizes
+    while [ $# -ge 2 ]; do
+      case "$1" in
+        TRACKS | HADRONIC | EM | MUONS | LINK_LANES) parameters+=("-G$1=$2") ;;
+      esac
+      shift 2
+    done
+    if [ ${#parameters[@]} -ne 5 ]; then
+      result "${run}_parameters" FAIL "linker parameters not found in syn/reduced.mk"
+      continue
+    fi
+    generator_sizes=(--sizes "$reduced_sizes")
+  fi
+
+  if ! python3 "dv/unit/$unit/gen_$unit.py" "${generator_sizes[@]}" "$unit_build/cases" \
+    >"$unit_build/gen.log" 2>&1; then
+    result "${run}_generator" FAIL "see $unit_build/gen.log"
     continue
   fi
   mapfile -t tests <"$unit_build/gen.log"
+  names=()
+  for test in "${tests[@]}"; do
+    names+=("$run${test#"$unit"}")
+  done
   if [ ${#tests[@]} -eq 0 ]; then
     result "${unit}_generator" FAIL "no test cases written"
     continue
@@ -81,28 +108,29 @@ for unit in link puppi sort; do
   sources+=("dv/unit/$unit/tb_$unit.sv")
 
   if [ -n "$missing" ]; then
-    for test in "${tests[@]}"; do
-      result "$test" FAIL "missing$missing"
+    for name in "${names[@]}"; do
+      result "$name" FAIL "missing$missing"
     done
     continue
   fi
 
   if ! verilator --binary --timing --assert -Wall -j "$jobs" --timescale 1ns/1ps -Irtl/include -Idv/unit \
-    --top-module "tb_$unit" -Mdir "$unit_build/obj" dv/unit/unit_lint.vlt "${sources[@]}" \
+    --top-module "tb_$unit" -Mdir "$unit_build/obj" "${parameters[@]}" dv/unit/unit_lint.vlt "${sources[@]}" \
     >"$unit_build/build.log" 2>&1; then
-    for test in "${tests[@]}"; do
-      result "$test" FAIL "build failed, see $unit_build/build.log"
+    for name in "${names[@]}"; do
+      result "$name" FAIL "build failed, see $unit_build/build.log"
     done
     continue
   fi
 
-  for test in "${tests[@]}"; do
+  for index in "${!tests[@]}"; do
+    test=${tests[$index]}
     log=$unit_build/$test.log
     if "$unit_build/obj/Vtb_$unit" +case="$unit_build/cases/$test.case" +seed="$seed" >"$log" 2>&1 \
       && grep -q "^tb_$unit: PASS" "$log"; then
-      result "$test" PASS ""
+      result "${names[$index]}" PASS ""
     else
-      result "$test" FAIL "see $log"
+      result "${names[$index]}" FAIL "see $log"
       grep -m 5 "ERROR\|FAIL\|Assertion\|%Error" "$log" | sed 's/^/unit:   /'
     fi
   done

@@ -10,6 +10,7 @@
 `define FU_EM          15
 `define FU_MUONS       4
 `define FU_PAIR_UNITS  16
+`define FU_LINK_LANES  20
 `define FU_CANDIDATES  32
 
 `endif

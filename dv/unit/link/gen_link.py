@@ -14,8 +14,14 @@ import gen_common as common  # noqa: E402
 from gen_common import fu_model  # noqa: E402
 
 LANE_WIDTH     = 21
-LANE_COUNT     = common.HADRONIC + common.EM + common.MUONS
 EVENT_INTERVAL = 63
+
+# Events hold lane lists of the full size, so that directed events can name
+# any object. Only the first HADRONIC, EM and MUONS entries reach the linker.
+FULL_HADRONIC = 20
+FULL_EM       = 15
+FULL_MUONS    = 4
+SIZE_NAMES    = ("TRACKS", "HADRONIC", "EM", "MUONS")
 
 
 # -----------------------------------------------------------------------------
@@ -26,7 +32,8 @@ class Event:
     def __init__(self, rng, mode, bank, counts):
         self.mode = mode
         self.bank = bank
-        self.counts = list(counts)
+        sizes = (common.TRACKS, common.HADRONIC, common.EM, common.MUONS)
+        self.counts = [min(count, size) for count, size in zip(counts, sizes)]
         self.gap = EVENT_INTERVAL
         self.note = ""
         self.tracks = []
@@ -39,9 +46,9 @@ class Event:
                 "quality": rng.getrandbits(4),
                 "overlap": rng.getrandbits(1),
             })
-        self.hadronic = [self.random_lane(rng, rng.getrandbits(1)) for _ in range(common.HADRONIC)]
-        self.em = [self.random_lane(rng, 1) for _ in range(common.EM)]
-        self.muons = [self.random_lane(rng, 0) for _ in range(common.MUONS)]
+        self.hadronic = [self.random_lane(rng, rng.getrandbits(1)) for _ in range(FULL_HADRONIC)]
+        self.em = [self.random_lane(rng, 1) for _ in range(FULL_EM)]
+        self.muons = [self.random_lane(rng, 0) for _ in range(FULL_MUONS)]
 
     @staticmethod
     def random_lane(rng, em):
@@ -51,7 +58,8 @@ class Event:
 
     def lanes_word(self):
         word = 0
-        for position, lane in enumerate(self.hadronic + self.em + self.muons):
+        lanes = self.hadronic[:common.HADRONIC] + self.em[:common.EM] + self.muons[:common.MUONS]
+        for position, lane in enumerate(lanes):
             record = (common.coord_bits(lane["eta"]) | (common.coord_bits(lane["phi"]) << 10)
                       | (lane["em"] << 20))
             word |= record << (LANE_WIDTH * position)
@@ -119,14 +127,14 @@ def mode_counts(mode, full, rng):
 
 def random_event(rng, mode, bank, full):
     event = Event(rng, mode, bank, mode_counts(mode, full, rng))
-    clusters = event.hadronic + (event.em if mode == common.BARREL else [])
+    clusters = event.hadronic[:common.HADRONIC] + (event.em[:common.EM] if mode == common.BARREL else [])
     for track in event.tracks[:common.TRACKS]:
         draw = rng.random()
         if draw < 0.6 and clusters:
             centre = rng.choice(clusters)
             track["eta"] = common.near(rng, centre["eta"], rng.choice((2, 8, 40)), common.ETA_LOW, common.ETA_HIGH)
             track["phi"] = common.near(rng, centre["phi"], rng.choice((2, 8, 40)), common.PHI_LOW, common.PHI_HIGH)
-    for muon in event.muons:
+    for muon in event.muons[:common.MUONS]:
         if rng.random() < 0.8:
             centre = rng.choice(event.tracks[:max(1, event.counts[0])])
             muon["eta"] = common.near(rng, centre["eta"], rng.choice((0, 3, 20)), common.ETA_LOW, common.ETA_HIGH)
@@ -264,6 +272,61 @@ def directed_events(rng, bank_modes):
     return events
 
 
+def pass_events(rng):
+    """Ties between clusters that the linker compares in different passes.
+
+    Indices follow the sizes, so that the first and the last cluster of a list
+    fall in different passes whenever the lanes are fewer than the list.
+    """
+    hadronic_last = common.HADRONIC - 1
+    em_last = common.EM - 1
+    events = []
+
+    event = parked_event(rng, common.BARREL, 0, [common.TRACKS, common.HADRONIC, common.EM, common.MUONS],
+                         "ties across passes")
+    place(event.tracks[0], 0, 0)
+    place(event.em[0], 5, 0)
+    place(event.em[em_last], -5, 0)
+    place(event.tracks[1], 100, -100)
+    place(event.hadronic[hadronic_last], 104, -100)
+    place(event.em[1], 96, -100)
+    place(event.tracks[2], -200, 50)
+    place(event.hadronic[0], -200, 55)
+    place(event.hadronic[hadronic_last - 1], -200, 45)
+    place(event.tracks[3], 300, 0)
+    place(event.hadronic[1], 303, 0)
+    place(event.em[2], 297, 0)
+    place(event.tracks[4], -300, -200)
+    place(event.em[em_last - 1], -302, -200)
+    place(event.hadronic[hadronic_last - 2], -305, -200)
+    place(event.tracks[5], 200, -250)
+    place(event.hadronic[hadronic_last], 200, -247)
+    place(event.tracks[6], -400, 100)
+    place(event.muons[0], -400, 103)
+    place(event.muons[common.MUONS - 1], -400, 97)
+    events.append(event)
+
+    event = parked_event(rng, common.ENDCAP, 0, [common.TRACKS, common.HADRONIC, 0, 0],
+                         "endcap em flags across passes")
+    place(event.tracks[0], 0, 0)
+    place(event.hadronic[0], 3, 0)
+    event.hadronic[0]["em"] = 1
+    place(event.hadronic[hadronic_last], 0, 5)
+    event.hadronic[hadronic_last]["em"] = 0
+    place(event.tracks[1], 150, 0)
+    place(event.hadronic[hadronic_last - 1], 150, 2)
+    event.hadronic[hadronic_last - 1]["em"] = 1
+    place(event.hadronic[1], 150, -4)
+    event.hadronic[1]["em"] = 0
+    place(event.tracks[2], -150, 0)
+    place(event.hadronic[2], -150, 3)
+    event.hadronic[2]["em"] = 1
+    place(event.hadronic[hadronic_last - 2], -153, 0)
+    event.hadronic[hadronic_last - 2]["em"] = 0
+    events.append(event)
+    return events
+
+
 def directed_modes():
     modes = []
     for _ in range(3):
@@ -392,17 +455,37 @@ def case_directed(path, seed):
     write_case(path, [(bank_modes, common.bank_configs(rng, bank_modes), events)])
 
 
+def case_passes(path, seed):
+    rng = common.seeded(seed)
+    bank_modes = [directed_modes(), directed_modes()]
+    bank_modes[0][common.BARREL]["cluster_cut"] = 1234
+    events = pass_events(rng)
+    for _ in range(6):
+        events.append(random_event(rng, common.BARREL, rng.getrandbits(1), True))
+        events.append(random_event(rng, common.ENDCAP, rng.getrandbits(1), True))
+    write_case(path, [(bank_modes, common.bank_configs(rng, bank_modes), events)])
+
+
 CASES = {
     "random": (case_random, 101),
     "mixed": (case_mixed, 202),
     "directed": (case_directed, 303),
+    "passes": (case_passes, 404),
 }
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("outdir")
+    parser.add_argument("--sizes", default="",
+                        help="name and value pairs of the linker parameters, as in syn/reduced.mk")
     arguments = parser.parse_args()
+    words = arguments.sizes.split()
+    if len(words) % 2:
+        parser.error("--sizes needs name and value pairs")
+    for name, value in zip(words[0::2], words[1::2]):
+        if name in SIZE_NAMES:
+            setattr(common, name, int(value))
     for name, (function, seed) in CASES.items():
         function(os.path.join(arguments.outdir, "link_%s.case" % name), seed)
         print("link_%s" % name)

@@ -7,7 +7,13 @@
 // on the rising edge, so cycle N below is the period that ends with edge N+1.
 // Counters and flags shared with the sequence use blocking assignments.
 /* verilator lint_off BLKSEQ */
-module tb_link;
+module tb_link #(
+    parameter int TRACKS     = 30,
+    parameter int HADRONIC   = 20,
+    parameter int EM         = 15,
+    parameter int MUONS      = 4,
+    parameter int LINK_LANES = 20
+);
 
   /* verilator lint_off UNUSEDPARAM */
   `include "fu_fields.vh"
@@ -18,10 +24,6 @@ module tb_link;
 
   localparam string TB_NAME = "tb_link";
   localparam bit REPORT_PHASE = 1'b1;
-  localparam TRACKS = 30;
-  localparam HADRONIC = 20;
-  localparam EM = 15;
-  localparam MUONS = 4;
   localparam LANE_BUS_WIDTH = (HADRONIC + EM + MUONS) * LANE_RECORD_WIDTH;
   localparam STORE_DEPTH = 32;
   localparam MAX_EVENTS = 160;
@@ -33,7 +35,7 @@ module tb_link;
   // before it, the earliest cycle fu_in can write it under the input contract.
   localparam TRACK_WRITE_LEAD = 66;
   localparam FIRST_EVENT_LEAD = TRACK_WRITE_LEAD + 8;
-  localparam DRAIN_CYCLES = LINK_START_OFFSET + TRACKS + 40;
+  localparam longint DRAIN_CYCLES = longint'(LINK_START_OFFSET) + longint'(TRACKS) + 64'd40;
   localparam WATCHDOG_MARGIN = 200;
 
   // ---------------------------------------------------------------------------
@@ -61,10 +63,11 @@ module tb_link;
   wire                            link_result_muon;
 
   fu_link #(
-      .TRACKS  (TRACKS),
-      .HADRONIC(HADRONIC),
-      .EM      (EM),
-      .MUONS   (MUONS)
+      .TRACKS    (TRACKS),
+      .HADRONIC  (HADRONIC),
+      .EM        (EM),
+      .MUONS     (MUONS),
+      .LINK_LANES(LINK_LANES)
   ) u_link (
       .clk                      (clk),
       .rst_n                    (rst_n),
