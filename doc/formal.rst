@@ -135,14 +135,14 @@ The proofs are listed below. Times are those of one run of ``dv/formal/run_forma
      - prove, k-induction (bitwuzla), depth 4
      - pass
      - 160 s
-     - Tree sizes other than 1 to 8 and 20 inputs, which hold the lane counts 6 and 20 of the reduced and the full-size build. The lane distances and the cut test of fu_link that feed the tree.
+     - Tree sizes other than 1 to 8 and 20 inputs, which hold the lane counts 3 and 20 of the reduced and the full-size build. The lane distances and the cut test of fu_link that feed the tree.
    * - fu_link_muon
      - fu_formal_link_muon.sv
      - After every update, the best track of each muon is its hit (a valid track within MUON_CUT) with the smallest dR2, lower track index on equal dR2. Three cycles after the last track of an event, a muon is linked exactly when it has a hit and no other muon with the same best track has a smaller dR2, or an equal dR2 and a lower index. A linked muon names its best track, which is a hit of that muon, and no two linked muons name one track. The linked outputs change only at a resolve. A muon has one track field, so it links at most one track.
      - prove, k-induction, depth 8
      - pass
      - 175 s
-     - Events of more than 4 tracks, where fu_link sends 30. The distances of fu_link_lane and the track match and result flags of fu_link. The proof runs at MUONS = 4.
+     - Events of more than 4 tracks, where fu_link sends 30. Muons that update in different passes, which fu_link has when a pass boundary falls between two muon lanes. The distances of fu_link_lane and the track match and result flags of fu_link. The proof runs at MUONS = 4 with every muon updated in one pass.
    * - fu_link_muon_cover
      - fu_formal_link_muon.sv
      - For every muon, a loss of its best track to another muon and a tie between two of its hits are reached, and muon 0 keeps a track on a tie with another muon.
@@ -214,7 +214,7 @@ The proofs leave the following to simulation. Each item is checked by the concur
 * fu_sort_block proves ordering and permutation for one-bit keys, and fu_sort_threshold carries them to key width 4, not to the full width of 23 bits. The two-block merge of fu_sort, its ordered key store and truncation to 32 are not proved.
 * fu_in_frame proves one link tracker alone. The close decision over five links, the older-ID discard and the close spacing of fu_in are not proved.
 * fu_esum_accumulate proves the track sums of fu_esum_accumulate alone, and fu_esum_filter the updates, clears and scan reads that fu_esum gives it. Every assumption of fu_esum_accumulate is a property of fu_esum_filter, so together they give the track sum of the datasheet at each scan read. The two proofs are joined by this argument, not by one run. The scan against the mode's cluster counts, the calibration and the neutral list are checked in simulation only.
-* fu_link_min_tree proves the trees of 1 to 8 and 20 inputs, and fu_link_muon the muon unit with events of 4 tracks. The lane distances, the pass combine, the result flags and the track read sequencer of fu_link are checked in simulation only.
+* fu_link_min_tree proves the trees of 1 to 8 and 20 inputs, and fu_link_muon the muon unit with events of 4 tracks. The lane distances, the pass combine across any number of passes, the result flags and the track read sequencer of fu_link are checked in simulation only.
 * fu_pv_vertex proves the vertex choice, the primary test, the keys and the reference list of fu_pv. Its charged payload store, the NO_VERTEX flag and the event strobes are checked in simulation only.
 * No proof covers fu_puppi.
 

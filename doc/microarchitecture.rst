@@ -15,7 +15,7 @@ The units are listed below in dataflow order.
 Unit      Job
 ========= ========================================================================
 fu_in     Frames the five links, checks and converts words, stores objects, closes events
-fu_link   Links tracks to clusters and muons with 20 dR2 lanes in two passes
+fu_link   Links tracks to clusters and muons in passes over LINK_LANES dR2 lanes
 fu_esum   Sums linked track pT per cluster, calibrates clusters, writes the neutral list
 fu_pv     Chooses the vertex, removes charged pile-up, writes references and charged payloads
 fu_puppi  Weighs 32 neutrals with 16 pair units in two passes
@@ -36,8 +36,8 @@ Strobe or window             Offset     Meaning
 ============================ ========== =================================================
 in_bank_latch                -1         Close accepted, fu_csr tags the bank and applies a pending swap
 in_close                     0          Descriptor valid, every store and lane register of the event readable
-track reads, pass 1          0 to 29    fu_link reads track t at T0 + t
-track reads, pass 2          30 to 59   fu_link reads track t at T0 + 30 + t
+track reads, first passes    0 to 29    fu_link reads track t of pass p at T0 + p x PASS_STRIDE + t
+track reads, last pass       30 to 59   fu_link reads track t at T0 + 30 + t
 link_start                   38         First per-track result, then one per cycle for TRACKS slots
 pv_start                     41         First charged key, then one per cycle for TRACKS slots
 pv_done                      72         Reference count valid
@@ -101,7 +101,22 @@ A word on the ports in cycle C is registered in C+1. Framing and the basic field
 fu_link
 -------
 
-Each lane saturates its deltas, squares them with a folded squarer and adds the squares. A generic pipelined minimum tree (``fu_link_min_tree``) keeps ties on the lower index and has a fixed latency of three cycles for up to 32 inputs. The pass-one best of each track sits in one 30-entry RAM bank, written at T0+6+t and read at T0+35+t. The muon block (``fu_link_muon``) keeps each muon's best track over pass one and arbitrates pairwise, so the muon-linked bit of every track is known at T0+35. Tree keys keep 14 bits, which is exact because only distances within a cut reach the tree.
+fu_link compares every track with the lane records in passes over LINK_LANES dR2 lanes. The EM clusters and then the muons fill ceil((EM + MUONS) / LINK_LANES) passes, and the hadronic clusters the ceil(HADRONIC / LINK_LANES) passes after them. Each pass reads the tracks one per cycle. The last pass starts at T0+30, so ``link_start`` stays at T0+38 at every size. The passes before it start PASS_STRIDE apart, which is 30 divided by the number of passes less one and rounded down, and the pass just before the last runs up to T0+30. The passes of the two builds are listed below.
+
+========== ========== ================== =============== ==============
+Build      LINK_LANES EM and muon passes Hadronic passes Pass starts
+========== ========== ================== =============== ==============
+Full size  20         1                  1               0, 30
+Reduced    3          2                  2               0, 10, 20, 30
+========== ========== ================== =============== ==============
+
+Every pass but the last must read TRACKS slots before the next pass starts, so PASS_STRIDE must be at least TRACKS and at least 2. A parameter set that misses this fails at elaboration on the missing module ``fu_link_error_passes_exceed_schedule``, and a lane count outside 1 to 32 on ``fu_link_error_lanes_out_of_range``. At the reduced size three lanes is therefore the fewest.
+
+Each lane selects its record by the pass of the slot, saturates its deltas, squares them with a folded squarer and adds the squares. A generic pipelined minimum tree (``fu_link_min_tree``) keeps ties on the lower index and has a fixed latency of three cycles for up to 32 inputs. Tree keys keep 14 bits, which is exact because only distances within a cut reach the tree.
+
+The best cluster of each track so far sits in one TRACKS-entry RAM bank. Every pass but the last writes slot t at its start + 6 + t, and every pass but the first reads it at its start + 5 + t and compares it with its own tree result. Ties go to the lower cluster index, as in one comparison over all lanes. Within a list an earlier pass holds the lower numbers, and every hadronic index is below every EM index, so a hadronic result takes a tie from a stored EM cluster but not from a stored hadronic one. An entry holds the valid bit, the distance and the number within its list. Where more than one hadronic pass writes, it also holds the list and the em bit. At the full size the bank is written in the first pass and read in the second, at T0+6+t and T0+35+t.
+
+Each muon keeps its best track over the pass that holds its lane (``fu_link_muon``). The muons are arbitrated pairwise after the last track of the last muon pass, so the muon-linked bit of every track is known by T0+35, before the first result of the last pass needs it at T0+37.
 
 fu_esum
 -------
@@ -139,7 +154,7 @@ Store                        Owner     Banks  Selected by
 Track store                  fu_in     2      SLOT4 bit 0
 Hadronic and EM cluster      fu_in     3      SLOT3, one store each
 Lane registers               fu_in     1      Next event, copied by fu_link at T0
-Pass-one best per track      fu_link   1
+Best cluster per track       fu_link   1
 Cluster sums                 fu_esum   2      SLOT4 bit 0, one RAM each
 Neutral list                 fu_esum   2      SLOT4 bit 0
 Reference list               fu_pv     3      SLOT3

@@ -235,6 +235,10 @@ The unit testbenches below run under ``make test-unit``. Their cases come from g
      - What it covers
    * - link_random, link_mixed, link_directed
      - fu_link against the model's linking, with random and mixed occupancy and directed events at the cut edges, equal dR2 and muon contention, in every mode block of both banks.
+   * - link_passes
+     - Equal dR2 between clusters that fu_link compares in different passes, hadronic em bits kept across passes, and two muons on one track, with random barrel and endcap events at full occupancy.
+   * - link_reduced_random, link_reduced_mixed, link_reduced_directed, link_reduced_passes
+     - The same cases at the linker parameters of ``syn/reduced.mk``, where three lanes run two passes of EM clusters and muons and two of hadronic clusters. Directed events name only the objects that the reduced build holds.
    * - puppi_random, puppi_mixed, puppi_directed
      - fu_puppi weights against the model, with random logistic tables, sparse events and pairs at chosen dR2.
    * - sort_random, sort_mixed, sort_directed

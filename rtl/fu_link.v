@@ -301,8 +301,7 @@ module fu_link #(
                                : (sequence_pass == LONG_PASS) ? (sequence_slot == LONG_LAST)
                                : (sequence_slot == PASS_LAST);
     end else begin : g_two_passes
-      assign sequence_pass_end = (sequence_pass == LONG_PASS) ? (sequence_slot == LONG_LAST)
-                               : (sequence_slot == PASS_LAST);
+      assign sequence_pass_end = (sequence_slot == PASS_LAST);
     end
   endgenerate
 
@@ -383,7 +382,7 @@ module fu_link #(
   generate
     for (pass = 0; pass < PASSES; pass = pass + 1) begin : g_pass_select
       localparam [PASS_WIDTH-1:0] PASS_NUMBER = pass;
-      assign pass_select_s3[pass] = (pass_s3 == PASS_NUMBER);
+      assign pass_select_s3[pass] = slot_valid[3] & (pass_s3 == PASS_NUMBER);
     end
   endgenerate
 
@@ -432,26 +431,31 @@ module fu_link #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_candidate
       localparam [LANE_INDEX_WIDTH-1:0] LANE_INDEX = lane;
       wire [PASSES-1:0] pass_valid;
-      wire [PASSES-1:0] pass_em;
+      wire hadronic_em;
       wire [DR2_WIDTH-1:0] distance_s3 = lane_distance_s3[lane*DR2_WIDTH+:DR2_WIDTH];
 
-      // EM list lanes are always em
       for (pass = 0; pass < PASSES; pass = pass + 1) begin : g_pass
         assign pass_valid[pass] = pass_select_s3[pass] & lane_cluster_valid[pass*LANES+lane];
-        if (pass < EM_PASSES) begin : g_em
-          assign pass_em[pass] = pass_select_s3[pass];
-        end else begin : g_hadronic
-          assign pass_em[pass] = pass_select_s3[pass] & lane_em[(pass-EM_PASSES)*LANES+lane];
-        end
       end
 
-      assign candidate_valid_s3[lane] = slot_valid[3] & (|pass_valid) & track_valid[3]
+      // EM list lanes are always em
+      if (HADRONIC_PASSES > 1) begin : g_hadronic_passes
+        wire [HADRONIC_PASSES-1:0] em_column;
+        for (pass = 0; pass < HADRONIC_PASSES; pass = pass + 1) begin : g_pass
+          assign em_column[pass] = pass_select_s3[EM_PASSES+pass] & lane_em[pass*LANES+lane];
+        end
+        assign hadronic_em = |em_column;
+      end else begin : g_hadronic_pass
+        assign hadronic_em = lane_em[lane];
+      end
+
+      assign candidate_valid_s3[lane] = (|pass_valid) & track_valid[3]
                                       & (distance_s3 <= {1'b0, event_cluster_cut});
 
       // A distance within the cut fits the cut width, so keys drop the top bit
       assign candidate_key_s3[lane*CUT_WIDTH+:CUT_WIDTH] = distance_s3[CUT_WIDTH-1:0];
       assign candidate_payload_s3[lane*TREE_PAYLOAD_WIDTH+:TREE_PAYLOAD_WIDTH] = {
-        |pass_em, LANE_INDEX
+        (pass_s3 < FIRST_HADRONIC_PASS) | hadronic_em, LANE_INDEX
       };
     end
   endgenerate
@@ -605,7 +609,7 @@ module fu_link #(
     for (muon = 0; muon < MUONS; muon = muon + 1) begin : g_muon_lane
       localparam MUON_PASS = (EM + muon) / LANES;
       localparam MUON_LANE = (EM + muon) % LANES;
-      assign muon_update_s3[muon] = slot_valid[3] & pass_select_s3[MUON_PASS];
+      assign muon_update_s3[muon] = pass_select_s3[MUON_PASS];
       assign muon_distance_s3[muon*DR2_WIDTH+:DR2_WIDTH] = lane_distance_s3[MUON_LANE*DR2_WIDTH+:DR2_WIDTH];
     end
   endgenerate

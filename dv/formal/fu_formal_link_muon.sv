@@ -41,9 +41,10 @@ module fu_formal_link_muon #(
   // ---------------------------------------------------------------------------
   // Track stream of one event after another
   // ---------------------------------------------------------------------------
-  // Pass one of fu_link updates tracks 0 to TRACKS - 1 in index order. Gaps
+  // One pass of fu_link updates tracks 0 to TRACKS - 1 in index order. Gaps
   // may fall between updates, and the next event starts at least three
-  // cycles after the last update, where fu_link leaves more than 30.
+  // cycles after the last update, where fu_link leaves more than 30. Every
+  // muon updates in the same pass here, as at the full size.
   reg                          event_active;
   reg  [TRACK_INDEX_WIDTH-1:0] next_track;
   reg  [                  1:0] since_last;
@@ -99,7 +100,7 @@ module fu_formal_link_muon #(
   ) u_muon (
       .clk              (clk),
       .rst_n            (rst_n),
-      .update_s3        (update_s3),
+      .update_s3        ({MUONS{update_s3}}),
       .track_valid_s3   (track_valid_s3),
       .first_s3         (first_s3),
       .last_s3          (last_s3),
