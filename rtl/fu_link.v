@@ -50,6 +50,7 @@ module fu_link #(
   localparam PASSES = EM_PASSES + HADRONIC_PASSES;
   localparam PASS_WIDTH = (PASSES > 2) ? $clog2(PASSES) : 1;
   localparam PASS_CODES = 1 << PASS_WIDTH;
+  // Track read to result output
   localparam RESULT_DELAY = 8;
   localparam LAST_PASS_START = LINK_START_OFFSET - RESULT_DELAY;
   localparam PASS_STRIDE = (PASSES > 1) ? LAST_PASS_START / (PASSES - 1) : LAST_PASS_START;
