@@ -276,7 +276,9 @@ def pass_events(rng):
     """Ties between clusters that the linker compares in different passes.
 
     Indices follow the sizes, so that the first and the last cluster of a list
-    fall in different passes whenever the lanes are fewer than the list.
+    fall in different passes whenever the lanes are fewer than the list. The
+    barrel event needs at least 4 EM and 6 hadronic clusters, the endcap event
+    at least 5 hadronic clusters.
     """
     hadronic_last = common.HADRONIC - 1
     em_last = common.EM - 1
@@ -297,10 +299,8 @@ def pass_events(rng):
     place(event.hadronic[1], 303, 0)
     place(event.em[2], 297, 0)
     place(event.tracks[4], -300, -200)
-    place(event.em[em_last - 1], -302, -200)
-    place(event.hadronic[hadronic_last - 2], -305, -200)
-    place(event.tracks[5], 200, -250)
-    place(event.hadronic[hadronic_last], 200, -247)
+    place(event.hadronic[2], -304, -200)
+    place(event.hadronic[hadronic_last - 2], -303, -200)
     place(event.tracks[6], -400, 100)
     place(event.muons[0], -400, 103)
     place(event.muons[common.MUONS - 1], -400, 97)
