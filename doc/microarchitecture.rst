@@ -114,7 +114,7 @@ Every pass but the last must read TRACKS slots before the next pass starts, so P
 
 Each lane selects its record by the pass of the slot, saturates its deltas, squares them with a folded squarer and adds the squares. A generic pipelined minimum tree (``fu_link_min_tree``) keeps ties on the lower index and has a fixed latency of three cycles for up to 32 inputs. Tree keys keep 14 bits, which is exact because only distances within a cut reach the tree.
 
-The best cluster of each track so far sits in one TRACKS-entry RAM bank. Every pass but the last writes slot t at its start + 6 + t, and every pass but the first reads it at its start + 5 + t and compares it with its own tree result. Ties go to the lower cluster index, as in one comparison over all lanes. Within a list an earlier pass holds the lower numbers, and every hadronic index is below every EM index, so a hadronic result takes a tie from a stored EM cluster but not from a stored hadronic one. An entry holds the valid bit, the distance and the number within its list. Where more than one hadronic pass writes, it also holds the list and the em bit. At the full size the bank is written in the first pass and read in the second, at T0+6+t and T0+35+t.
+The best cluster of each track so far sits in one TRACKS-entry RAM bank. Every pass but the last writes slot t at its start + 6 + t, and every pass but the first reads it at its start + 5 + t and compares it with its own tree result. Ties go to the lower cluster index, as in one comparison over all lanes. Within a list an earlier pass holds the lower numbers, and every hadronic index is below every EM index, so a hadronic result takes a tie from a stored EM cluster but not from a stored hadronic one. An entry holds the valid bit, the distance and the number within its list. Where a hadronic pass writes, which takes more than one hadronic pass, it also holds the list and the em bit. At the full size the bank is written in the first pass and read in the second, at T0+6+t and T0+35+t.
 
 Each muon keeps its best track over the pass that holds its lane (``fu_link_muon``). The muons are arbitrated pairwise after the last track of the last muon pass, so the muon-linked bit of every track is known by T0+35, before the first result of the last pass needs it at T0+37.
 
