@@ -6,6 +6,7 @@
 
 module fu_sort #(
     parameter TRACKS     = `FU_TRACKS,
+    parameter PAIR_UNITS = `FU_PAIR_UNITS,
     parameter CANDIDATES = `FU_CANDIDATES
 ) (
     input wire clk,
@@ -45,10 +46,35 @@ module fu_sort #(
   // A key is {valid, pT, inverted index}, so one unsigned compare orders by pT,
   // then lower index, and every absent key is zero and sorts last.
   localparam KEY_WIDTH = 1 + PT_WIDTH + INDEX_WIDTH;
-  localparam BLOCK_SIZE = 16;
+
+  // Bits that hold every value up to and including the argument, at least one
+  function integer value_width;
+    input integer value;
+    begin
+      value_width = 1;
+      while ((1 << value_width) <= value) begin
+        value_width = value_width + 1;
+      end
+    end
+  endfunction
+
+  // A block holds one neutral block of PAIR_UNITS keys or half of the tracks.
+  function integer block_size;
+    input integer tracks;
+    input integer pair_units;
+    begin
+      block_size = 2;
+      while ((block_size < pair_units) | (2 * block_size < tracks)) begin
+        block_size = 2 * block_size;
+      end
+    end
+  endfunction
+
+  localparam BLOCK_SIZE = block_size(TRACKS, PAIR_UNITS);
+  localparam BLOCK_LOG = value_width(BLOCK_SIZE) - 1;
   localparam BLOCK_BUS_WIDTH = BLOCK_SIZE * KEY_WIDTH;
-  localparam SORT_STAGES = 10;
-  localparam STAGE_WIDTH = 4;
+  localparam SORT_STAGES = BLOCK_LOG * (BLOCK_LOG + 1) / 2;
+  localparam STAGE_WIDTH = value_width(SORT_STAGES - 1);
   localparam PHASE_WIDTH = 7;
 
   // Sizes a schedule count; the counts are far below the phase range.
@@ -62,12 +88,15 @@ module fu_sort #(
   endfunction
 
   localparam [PHASE_WIDTH-1:0] TRACK_SLOTS = phase_count(TRACKS);
+  localparam [PHASE_WIDTH-1:0] BLOCK_PHASES = phase_count(BLOCK_SIZE);
+  localparam [PHASE_WIDTH-1:0] STAGE_PHASES = phase_count(SORT_STAGES);
+  localparam [PHASE_WIDTH-1:0] CHARGED_PHASES = phase_count(2 * BLOCK_SIZE);
   localparam TOTAL_WIDTH = INDEX_WIDTH + 1;
   localparam CHARGED_SLOTS = 2 * BLOCK_SIZE;
-  localparam CHARGED_ENTRY_WIDTH = 5;
+  localparam CHARGED_ENTRY_WIDTH = BLOCK_LOG + 1;
   localparam CHARGED_STORE_WIDTH = SLOT_WIDTH + CHARGED_ENTRY_WIDTH;
   localparam CHARGED_STORE_DEPTH = 4 * CHARGED_SLOTS;
-  localparam NEUTRAL_ENTRY_WIDTH = 4;
+  localparam NEUTRAL_ENTRY_WIDTH = BLOCK_LOG;
   localparam NEUTRAL_STORE_WIDTH = 1 + NEUTRAL_ENTRY_WIDTH;
   localparam NEUTRAL_STORE_DEPTH = 2 * BLOCK_SIZE;
   localparam READY_DEPTH = 4;
@@ -75,17 +104,17 @@ module fu_sort #(
   localparam LIST_FIFO_DEPTH = 2;
 
   // Charged program, cycles after pv_start
-  localparam [PHASE_WIDTH-1:0] CHARGED_LOAD0 = BLOCK_SIZE;
+  localparam [PHASE_WIDTH-1:0] CHARGED_LOAD0 = BLOCK_PHASES;
   localparam [PHASE_WIDTH-1:0] CHARGED_SORT0 = CHARGED_LOAD0 + 1;
-  localparam [PHASE_WIDTH-1:0] CHARGED_LOAD1 = CHARGED_SLOTS;
+  localparam [PHASE_WIDTH-1:0] CHARGED_LOAD1 = CHARGED_PHASES;
   localparam [PHASE_WIDTH-1:0] CHARGED_SORT1 = CHARGED_LOAD1 + 1;
-  localparam [PHASE_WIDTH-1:0] CHARGED_MERGE = CHARGED_SORT1 + SORT_STAGES;
+  localparam [PHASE_WIDTH-1:0] CHARGED_MERGE = CHARGED_SORT1 + STAGE_PHASES;
 
   // Neutral program, cycles after puppi_start
-  localparam [PHASE_WIDTH-1:0] NEUTRAL_SORT0 = BLOCK_SIZE;
-  localparam [PHASE_WIDTH-1:0] NEUTRAL_DRAIN = NEUTRAL_SORT0 + SORT_STAGES;
-  localparam [PHASE_WIDTH-1:0] NEUTRAL_SORT1 = PUPPI_SECOND_BLOCK + BLOCK_SIZE;
-  localparam [PHASE_WIDTH-1:0] NEUTRAL_COPY = NEUTRAL_SORT1 + SORT_STAGES;
+  localparam [PHASE_WIDTH-1:0] NEUTRAL_SORT0 = BLOCK_PHASES;
+  localparam [PHASE_WIDTH-1:0] NEUTRAL_DRAIN = NEUTRAL_SORT0 + STAGE_PHASES;
+  localparam [PHASE_WIDTH-1:0] NEUTRAL_SORT1 = PUPPI_SECOND_BLOCK + BLOCK_PHASES;
+  localparam [PHASE_WIDTH-1:0] NEUTRAL_COPY = NEUTRAL_SORT1 + STAGE_PHASES;
   localparam SORT_DISTANCE = SORT_START_OFFSET - PUPPI_START_OFFSET;
   localparam [PHASE_WIDTH-1:0] SORT_LEAD = SORT_DISTANCE[PHASE_WIDTH-1:0];
   localparam [PHASE_WIDTH-1:0] MERGE_BEGIN = NEUTRAL_COPY - 2;
@@ -95,10 +124,48 @@ module fu_sort #(
   localparam [PHASE_WIDTH-1:0] MERGE_NEUTRAL = NEUTRAL_COPY + 1 - MERGE_BEGIN;
   localparam [PHASE_WIDTH-1:0] MERGE_FETCH_CHARGED = SORT_LEAD - 4 - MERGE_BEGIN;
   localparam [PHASE_WIDTH-1:0] MERGE_SELECT = SORT_LEAD - 1 - MERGE_BEGIN;
-  localparam [PHASE_WIDTH-1:0] MERGE_END = MERGE_SELECT + CANDIDATES;
+  localparam [PHASE_WIDTH-1:0] MERGE_END = MERGE_SELECT + phase_count(CANDIDATES);
 
   localparam [PHASE_WIDTH-1:0] PHASE_IDLE = {PHASE_WIDTH{1'b1}};
-  localparam [INDEX_WIDTH-1:0] CANDIDATE_LIMIT = CANDIDATES;
+  localparam [TOTAL_WIDTH-1:0] CANDIDATE_TOTAL = phase_count(CANDIDATES);
+  localparam [INDEX_WIDTH-1:0] CANDIDATE_LIMIT = CANDIDATE_TOTAL[INDEX_WIDTH-1:0];
+
+  // A read-ahead stream is popped at most CANDIDATES + 2 times and reads three
+  // entries ahead, so its position must not wrap before CANDIDATES + 5.
+  localparam NEUTRAL_POSITION_WIDTH = (NEUTRAL_ENTRY_WIDTH + 2 > value_width(CANDIDATES + 5))
+                                    ? NEUTRAL_ENTRY_WIDTH + 2 : value_width(CANDIDATES + 5);
+  localparam CHARGED_POSITION_WIDTH = (CHARGED_ENTRY_WIDTH + 2 > value_width(CANDIDATES + 5))
+                                    ? CHARGED_ENTRY_WIDTH + 2 : value_width(CANDIDATES + 5);
+
+  // ---------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------
+  localparam CHARGED_DONE_CYCLE = 4 * BLOCK_SIZE + 1 + SORT_STAGES;
+  localparam NEUTRAL_COPY_CYCLE = PUPPI_SECOND_BLOCK + BLOCK_SIZE + SORT_STAGES;
+
+  // The charged merge must leave the block before the next event's first
+  // load, and the list must be ready before the event's puppi_start.
+  localparam CHARGED_FITS = (CHARGED_DONE_CYCLE <= EVENT_INTERVAL + BLOCK_SIZE)
+                          & (PV_START_OFFSET + CHARGED_DONE_CYCLE < PUPPI_START_OFFSET);
+  // Neutral block 0 must be sorted and drained before block 1 arrives.
+  localparam NEUTRAL_FITS = (BLOCK_SIZE + SORT_STAGES <= PUPPI_SECOND_BLOCK);
+  // The list node must push once before the top node selects, and the final
+  // merge must end before the next event's merge begins.
+  localparam MERGE_FITS = (NEUTRAL_COPY_CYCLE + 2 < SORT_DISTANCE - 1)
+                        & (SORT_DISTANCE + 1 - NEUTRAL_COPY_CYCLE + CANDIDATES <= EVENT_INTERVAL);
+
+  generate
+    // Verilog-2005 has no $error, so a missing module stops elaboration
+    if (!CHARGED_FITS) begin : g_charged_check
+      fu_sort_error_charged_blocks_exceed_interval u_error ();
+    end
+    if (!NEUTRAL_FITS) begin : g_neutral_check
+      fu_sort_error_neutral_blocks_exceed_schedule u_error ();
+    end
+    if (!MERGE_FITS) begin : g_merge_check
+      fu_sort_error_candidates_exceed_merge u_error ();
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Charged program counters
@@ -159,9 +226,9 @@ module fu_sort #(
   // ---------------------------------------------------------------------------
   wire charged_load = (charged_phase == CHARGED_LOAD0) | (charged_phase == CHARGED_LOAD1);
   wire                       charged_sort0 = (charged_phase >= CHARGED_SORT0)
-                                           & (charged_phase < CHARGED_SORT0 + SORT_STAGES);
+                                           & (charged_phase < CHARGED_SORT0 + STAGE_PHASES);
   wire                       charged_sort1 = (charged_phase >= CHARGED_SORT1)
-                                           & (charged_phase < CHARGED_SORT1 + SORT_STAGES);
+                                           & (charged_phase < CHARGED_SORT1 + STAGE_PHASES);
   wire [PHASE_WIDTH-1:0]     charged_stage_phase = charged_sort0
                                                  ? charged_phase - CHARGED_SORT0
                                                  : charged_phase - CHARGED_SORT1;
@@ -169,7 +236,8 @@ module fu_sort #(
   wire charged_work_pop;
 
   fu_sort_block #(
-      .KEY_WIDTH(KEY_WIDTH)
+      .KEY_WIDTH (KEY_WIDTH),
+      .BLOCK_SIZE(BLOCK_SIZE)
   ) u_charged_block (
       .clk            (clk),
       .block_shift    (charged_work_pop),
@@ -195,7 +263,7 @@ module fu_sort #(
   // ---------------------------------------------------------------------------
   // Charged merge into the ordered key store
   // ---------------------------------------------------------------------------
-  wire                 charged_merge_run = (charged_merge_phase < CHARGED_SLOTS);
+  wire                 charged_merge_run = (charged_merge_phase < CHARGED_PHASES);
   wire [KEY_WIDTH-1:0] charged_hold_head = charged_hold_q[KEY_WIDTH-1:0];
   wire [KEY_WIDTH-1:0] charged_work_head = charged_work_keys[KEY_WIDTH-1:0];
   wire                 charged_hold_wins = charged_hold_head > charged_work_head;
@@ -234,14 +302,14 @@ module fu_sort #(
     charged_write_key_q     <= charged_hold_wins ? charged_hold_head : charged_work_head;
   end
 
-  wire charged_list_done = (charged_merge_phase == CHARGED_SLOTS);
+  wire charged_list_done = (charged_merge_phase == CHARGED_PHASES);
 
   // ---------------------------------------------------------------------------
   // Ready charged lists
   // ---------------------------------------------------------------------------
   // A charged list waits here from its merge to the puppi_start of its event,
   // which carries no bank of its own before puppi_done. Both programs of an
-  // event start from its link_start, so its list is done at T0 + 116, well
+  // event start from its link_start, so its list is done by T0 + 116, well
   // before its puppi_start at T0 + 172, and the queue needs no level. The bound
   // checker asserts that every puppi_start finds its list here.
   reg [SLOT_WIDTH-1:0] ready_slot_q[0:READY_DEPTH-1];
@@ -336,16 +404,17 @@ module fu_sort #(
   // The block shifts in every cycle outside its two sort windows. Block 0 leaves
   // at the head into the key store while block 1 enters at the tail.
   wire                       neutral_sort0 = (neutral_phase >= NEUTRAL_SORT0)
-                                           & (neutral_phase < NEUTRAL_SORT0 + SORT_STAGES);
+                                           & (neutral_phase < NEUTRAL_SORT0 + STAGE_PHASES);
   wire                       neutral_sort1 = (neutral_phase >= NEUTRAL_SORT1)
-                                           & (neutral_phase < NEUTRAL_SORT1 + SORT_STAGES);
+                                           & (neutral_phase < NEUTRAL_SORT1 + STAGE_PHASES);
   wire [PHASE_WIDTH-1:0]     neutral_stage_phase = neutral_sort0
                                                  ? neutral_phase - NEUTRAL_SORT0
                                                  : neutral_phase - NEUTRAL_SORT1;
   wire [BLOCK_BUS_WIDTH-1:0] neutral_work_keys;
 
   fu_sort_block #(
-      .KEY_WIDTH(KEY_WIDTH)
+      .KEY_WIDTH (KEY_WIDTH),
+      .BLOCK_SIZE(BLOCK_SIZE)
   ) u_neutral_block (
       .clk            (clk),
       .block_shift    (~(neutral_sort0 | neutral_sort1)),
@@ -358,7 +427,7 @@ module fu_sort #(
   );
 
   wire                   neutral_drain = (neutral_phase >= NEUTRAL_DRAIN)
-                                       & (neutral_phase < NEUTRAL_DRAIN + BLOCK_SIZE);
+                                       & (neutral_phase < NEUTRAL_DRAIN + BLOCK_PHASES);
   wire [PHASE_WIDTH-1:0] neutral_drain_phase = neutral_phase - NEUTRAL_DRAIN;
 
   // ---------------------------------------------------------------------------
@@ -400,7 +469,7 @@ module fu_sort #(
   // Event totals
   // ---------------------------------------------------------------------------
   wire [TOTAL_WIDTH-1:0] total_count = neutral_charged_count_q + neutral_count_q;
-  wire                   total_truncated = (total_count > CANDIDATES);
+  wire                   total_truncated = (total_count > CANDIDATE_TOTAL);
   reg                    truncated_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -438,10 +507,11 @@ module fu_sort #(
   wire                 neutral_fetch_running;
 
   fu_sort_fetch #(
-      .KEY_WIDTH  (KEY_WIDTH),
-      .LIST_SIZE  (BLOCK_SIZE),
-      .ENTRY_WIDTH(NEUTRAL_ENTRY_WIDTH),
-      .BANK_WIDTH (1)
+      .KEY_WIDTH     (KEY_WIDTH),
+      .LIST_SIZE     (BLOCK_SIZE),
+      .ENTRY_WIDTH   (NEUTRAL_ENTRY_WIDTH),
+      .BANK_WIDTH    (1),
+      .POSITION_WIDTH(NEUTRAL_POSITION_WIDTH)
   ) u_neutral_fetch (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -464,10 +534,11 @@ module fu_sort #(
   wire [          KEY_WIDTH-1:0] charged_fetch_read_data;
 
   fu_sort_fetch #(
-      .KEY_WIDTH  (KEY_WIDTH),
-      .LIST_SIZE  (CHARGED_SLOTS),
-      .ENTRY_WIDTH(CHARGED_ENTRY_WIDTH),
-      .BANK_WIDTH (SLOT_WIDTH)
+      .KEY_WIDTH     (KEY_WIDTH),
+      .LIST_SIZE     (CHARGED_SLOTS),
+      .ENTRY_WIDTH   (CHARGED_ENTRY_WIDTH),
+      .BANK_WIDTH    (SLOT_WIDTH),
+      .POSITION_WIDTH(CHARGED_POSITION_WIDTH)
   ) u_charged_fetch (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -1,10 +1,11 @@
 // =============================================================================
 // fu_sort_block.v
-// Folded bitonic sorter for one block of sixteen keys
+// Folded bitonic sorter for one block of keys
 // =============================================================================
 
 module fu_sort_block #(
-    parameter KEY_WIDTH = 23
+    parameter KEY_WIDTH  = 23,
+    parameter BLOCK_SIZE = 16
 ) (
     input wire clk,
 
@@ -18,64 +19,78 @@ module fu_sort_block #(
     output wire [BLOCK_BUS_WIDTH-1:0] block_keys
 );
 
-  localparam BLOCK_SIZE = 16;
-  localparam BLOCK_LOG = 4;
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  // Bits that hold every value up to and including the argument, at least one
+  function integer value_width;
+    input integer value;
+    begin
+      value_width = 1;
+      while ((1 << value_width) <= value) begin
+        value_width = value_width + 1;
+      end
+    end
+  endfunction
+
+  function integer size_log;
+    input integer size;
+    begin
+      size_log = 0;
+      while ((1 << size_log) < size) begin
+        size_log = size_log + 1;
+      end
+    end
+  endfunction
+
+  localparam BLOCK_LOG = size_log(BLOCK_SIZE);
   localparam PAIRS = BLOCK_SIZE / 2;
-  localparam STAGE_WIDTH = 4;
+  localparam SORT_STAGES = BLOCK_LOG * (BLOCK_LOG + 1) / 2;
+  localparam STAGE_WIDTH = value_width(SORT_STAGES - 1);
+  localparam STAGE_CODES = 1 << STAGE_WIDTH;
+  localparam MERGE_WIDTH = value_width(BLOCK_LOG);
+  localparam DISTANCE_WIDTH = value_width(BLOCK_LOG - 1);
   localparam BLOCK_BUS_WIDTH = BLOCK_SIZE * KEY_WIDTH;
 
   // ---------------------------------------------------------------------------
   // Stage decode
   // ---------------------------------------------------------------------------
   // Stage s merges runs of 2^merge_log keys at partner distance 2^distance_log,
-  // in the order (1,0) (2,1) (2,0) (3,2) (3,1) (3,0) (4,3) (4,2) (4,1) (4,0).
-  reg [2:0] merge_log;
-  reg [1:0] distance_log;
+  // in the order (1,0) (2,1) (2,0) (3,2) (3,1) (3,0) and so on up to
+  // (BLOCK_LOG,0). Codes past the last stage repeat it.
+  function [STAGE_CODES*(MERGE_WIDTH+DISTANCE_WIDTH)-1:0] stage_table;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input integer unused;
+    integer code;
+    integer stage;
+    integer merge;
+    integer first;
+    integer distance;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      stage_table = {STAGE_CODES * (MERGE_WIDTH + DISTANCE_WIDTH) {1'b0}};
+      for (code = 0; code < STAGE_CODES; code = code + 1) begin
+        stage = (code < SORT_STAGES) ? code : SORT_STAGES - 1;
+        merge = 1;
+        first = 0;
+        while (first + merge <= stage) begin
+          first = first + merge;
+          merge = merge + 1;
+        end
+        distance = merge - 1 - (stage - first);
+        stage_table[code*(MERGE_WIDTH+DISTANCE_WIDTH)+:MERGE_WIDTH+DISTANCE_WIDTH] = {
+          merge[MERGE_WIDTH-1:0], distance[DISTANCE_WIDTH-1:0]
+        };
+      end
+    end
+  endfunction
 
-  always @(*) begin
-    case (block_stage)
-      4'd0: begin
-        merge_log    = 3'd1;
-        distance_log = 2'd0;
-      end
-      4'd1: begin
-        merge_log    = 3'd2;
-        distance_log = 2'd1;
-      end
-      4'd2: begin
-        merge_log    = 3'd2;
-        distance_log = 2'd0;
-      end
-      4'd3: begin
-        merge_log    = 3'd3;
-        distance_log = 2'd2;
-      end
-      4'd4: begin
-        merge_log    = 3'd3;
-        distance_log = 2'd1;
-      end
-      4'd5: begin
-        merge_log    = 3'd3;
-        distance_log = 2'd0;
-      end
-      4'd6: begin
-        merge_log    = 3'd4;
-        distance_log = 2'd3;
-      end
-      4'd7: begin
-        merge_log    = 3'd4;
-        distance_log = 2'd2;
-      end
-      4'd8: begin
-        merge_log    = 3'd4;
-        distance_log = 2'd1;
-      end
-      default: begin
-        merge_log    = 3'd4;
-        distance_log = 2'd0;
-      end
-    endcase
-  end
+  localparam [STAGE_CODES*(MERGE_WIDTH+DISTANCE_WIDTH)-1:0] STAGE_TABLE = stage_table(0);
+
+  wire [MERGE_WIDTH+DISTANCE_WIDTH-1:0] stage_entry = STAGE_TABLE[
+      block_stage*(MERGE_WIDTH+DISTANCE_WIDTH)+:MERGE_WIDTH+DISTANCE_WIDTH];
+  wire [MERGE_WIDTH-1:0] merge_log = stage_entry[DISTANCE_WIDTH+:MERGE_WIDTH];
+  wire [DISTANCE_WIDTH-1:0] distance_log = stage_entry[DISTANCE_WIDTH-1:0];
 
   // ---------------------------------------------------------------------------
   // Key registers
@@ -86,52 +101,38 @@ module fu_sort_block #(
   // ---------------------------------------------------------------------------
   // Compare-exchange column
   // ---------------------------------------------------------------------------
-  // Eight comparators serve every stage. Pair p at distance 2^d joins the key
-  // whose index is p with a zero inserted at bit d and its partner with a one.
+  // BLOCK_SIZE / 2 comparators serve every stage. Pair p at distance 2^d joins
+  // the key whose index is p with a zero inserted at bit d and its partner
+  // with a one.
   wire [KEY_WIDTH-1:0] pair_low_key [     0:PAIRS-1];
   wire [KEY_WIDTH-1:0] pair_high_key[     0:PAIRS-1];
 
   genvar pair;
+  genvar distance;
   generate
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
-      localparam LOW0 = ((pair >> 0) << 1) | (pair & 0);
-      localparam LOW1 = ((pair >> 1) << 2) | (pair & 1);
-      localparam LOW2 = ((pair >> 2) << 3) | (pair & 3);
-      localparam LOW3 = ((pair >> 3) << 4) | (pair & 7);
+      wire [KEY_WIDTH-1:0] first_option [0:BLOCK_LOG-1];
+      wire [KEY_WIDTH-1:0] second_option[0:BLOCK_LOG-1];
+      wire [  BLOCK_LOG:0] low_option   [0:BLOCK_LOG-1];
 
-      reg [KEY_WIDTH-1:0] first_key;
-      reg [KEY_WIDTH-1:0] second_key;
-      reg [BLOCK_LOG-1:0] low_index;
+      for (distance = 0; distance < BLOCK_LOG; distance = distance + 1) begin : g_distance
+        localparam LOW = ((pair >> distance) << (distance + 1)) | (pair & ((1 << distance) - 1));
+        localparam [BLOCK_LOG:0] LOW_INDEX = LOW;
 
-      always @(*) begin
-        case (distance_log)
-          2'd0: begin
-            first_key  = key_q[LOW0];
-            second_key = key_q[LOW0+1];
-            low_index  = LOW0[BLOCK_LOG-1:0];
-          end
-          2'd1: begin
-            first_key  = key_q[LOW1];
-            second_key = key_q[LOW1+2];
-            low_index  = LOW1[BLOCK_LOG-1:0];
-          end
-          2'd2: begin
-            first_key  = key_q[LOW2];
-            second_key = key_q[LOW2+4];
-            low_index  = LOW2[BLOCK_LOG-1:0];
-          end
-          default: begin
-            first_key  = key_q[LOW3];
-            second_key = key_q[LOW3+8];
-            low_index  = LOW3[BLOCK_LOG-1:0];
-          end
-        endcase
+        assign first_option[distance]  = key_q[LOW];
+        assign second_option[distance] = key_q[LOW+(1<<distance)];
+        assign low_option[distance]    = LOW_INDEX;
       end
 
+      wire [KEY_WIDTH-1:0] first_key = first_option[distance_log];
+      wire [KEY_WIDTH-1:0] second_key = second_option[distance_log];
+      wire [BLOCK_LOG:0] low_index = low_option[distance_log];
+
       // Runs with a one at bit merge_log of their index are built ascending,
-      // so that each pair of runs forms a bitonic sequence.
+      // so that each pair of runs forms a bitonic sequence. The top bit of
+      // low_index is zero, so the last merge is descending throughout.
       wire first_greater = first_key > second_key;
-      wire descending = (merge_log == 3'd4) | ~low_index[merge_log[1:0]];
+      wire descending = ~low_index[merge_log];
       wire first_high = first_greater ~^ descending;
 
       assign pair_low_key[pair]  = first_high ? first_key : second_key;
@@ -145,27 +146,20 @@ module fu_sort_block #(
   genvar position;
   generate
     for (position = 0; position < BLOCK_SIZE; position = position + 1) begin : g_position
-      localparam PAIR0 = ((position >> 1) << 0) | (position & 0);
-      localparam PAIR1 = ((position >> 2) << 1) | (position & 1);
-      localparam PAIR2 = ((position >> 3) << 2) | (position & 3);
-      localparam PAIR3 = (position & 7);
-      localparam [0:0] HIGH0 = ((position >> 0) & 1) != 0;
-      localparam [0:0] HIGH1 = ((position >> 1) & 1) != 0;
-      localparam [0:0] HIGH2 = ((position >> 2) & 1) != 0;
-      localparam [0:0] HIGH3 = ((position >> 3) & 1) != 0;
+      wire [KEY_WIDTH-1:0] stage_option[0:BLOCK_LOG-1];
 
-      reg [KEY_WIDTH-1:0] stage_key;
+      for (distance = 0; distance < BLOCK_LOG; distance = distance + 1) begin : g_distance
+        localparam PAIR = ((position >> (distance + 1)) << distance)
+                        | (position & ((1 << distance) - 1));
 
-      always @(*) begin
-        case (distance_log)
-          2'd0:    stage_key = HIGH0 ? pair_high_key[PAIR0] : pair_low_key[PAIR0];
-          2'd1:    stage_key = HIGH1 ? pair_high_key[PAIR1] : pair_low_key[PAIR1];
-          2'd2:    stage_key = HIGH2 ? pair_high_key[PAIR2] : pair_low_key[PAIR2];
-          default: stage_key = HIGH3 ? pair_high_key[PAIR3] : pair_low_key[PAIR3];
-        endcase
+        if (((position >> distance) & 1) != 0) begin : g_high
+          assign stage_option[distance] = pair_high_key[PAIR];
+        end else begin : g_low
+          assign stage_option[distance] = pair_low_key[PAIR];
+        end
       end
 
-      assign sorted_key[position] = stage_key;
+      assign sorted_key[position] = stage_option[distance_log];
 
       wire [KEY_WIDTH-1:0] shifted_key;
       if (position == BLOCK_SIZE - 1) begin : g_tail

@@ -4,10 +4,11 @@
 // =============================================================================
 
 module fu_sort_fetch #(
-    parameter KEY_WIDTH   = 23,
-    parameter LIST_SIZE   = 32,
-    parameter ENTRY_WIDTH = 5,
-    parameter BANK_WIDTH  = 2
+    parameter KEY_WIDTH      = 23,
+    parameter LIST_SIZE      = 32,
+    parameter ENTRY_WIDTH    = 5,
+    parameter BANK_WIDTH     = 2,
+    parameter POSITION_WIDTH = ENTRY_WIDTH + 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,14 +25,21 @@ module fu_sort_fetch #(
     input  wire [             KEY_WIDTH-1:0] fetch_read_data
 );
 
-  localparam POSITION_WIDTH = ENTRY_WIDTH + 2;
-
   localparam [1:0] PHASE_IDLE = 2'd0;
   localparam [1:0] PHASE_HEAD = 2'd1;
   localparam [1:0] PHASE_NEXT = 2'd2;
   localparam [1:0] PHASE_RUN = 2'd3;
 
-  localparam [POSITION_WIDTH-1:0] LIST_END = LIST_SIZE;
+  function [POSITION_WIDTH-1:0] position_count;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input integer value;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      position_count = value[POSITION_WIDTH-1:0];
+    end
+  endfunction
+
+  localparam [POSITION_WIDTH-1:0] LIST_END = position_count(LIST_SIZE);
 
   // ---------------------------------------------------------------------------
   // Stream state

@@ -403,6 +403,7 @@ module fu_top #(
   // ---------------------------------------------------------------------------
   fu_sort #(
       .TRACKS    (TRACKS),
+      .PAIR_UNITS(PAIR_UNITS),
       .CANDIDATES(CANDIDATES)
   ) u_sort (
       .clk             (clk),

@@ -5,37 +5,42 @@
 `include "fu_defaults.vh"
 
 module fu_sort_checker #(
-    parameter TRACKS     = `FU_TRACKS,
-    parameter CANDIDATES = `FU_CANDIDATES
+    parameter TRACKS              = `FU_TRACKS,
+    parameter PAIR_UNITS          = `FU_PAIR_UNITS,
+    parameter CANDIDATES          = `FU_CANDIDATES,
+    parameter BLOCK_SIZE          = 16,
+    parameter KEY_WIDTH           = 23,
+    parameter NEUTRAL_STORE_WIDTH = 5,
+    parameter CHARGED_STORE_WIDTH = 7
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        pv_start,
-    input wire        puppi_start,
-    input wire        puppi_key_strobe,
-    input wire        puppi_done,
-    input wire [70:0] puppi_descriptor,
-    input wire        sort_start,
-    input wire [ 5:0] sort_count,
-    input wire        sort_index_valid,
-    input wire [ 5:0] sort_index,
-    input wire        top_node_run,
-    input wire [22:0] top_key,
-    input wire        neutral_drain,
-    input wire [ 1:0] neutral_slot_q,
-    input wire [ 4:0] neutral_write_address,
-    input wire        merge_stop,
-    input wire [ 1:0] merge_slot_q,
-    input wire        charged_write_enable_q,
-    input wire [ 6:0] charged_write_address_q,
-    input wire        list_push,
-    input wire        list_pop,
-    input wire [ 1:0] list_level_q,
-    input wire        charged_list_done,
-    input wire        neutral_fetch_read_enable,
-    input wire [ 4:0] neutral_fetch_read_address,
-    input wire        charged_fetch_read_enable,
-    input wire [ 6:0] charged_fetch_read_address
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire                           pv_start,
+    input wire                           puppi_start,
+    input wire                           puppi_key_strobe,
+    input wire                           puppi_done,
+    input wire [                   70:0] puppi_descriptor,
+    input wire                           sort_start,
+    input wire [                    5:0] sort_count,
+    input wire                           sort_index_valid,
+    input wire [                    5:0] sort_index,
+    input wire                           top_node_run,
+    input wire [          KEY_WIDTH-1:0] top_key,
+    input wire                           neutral_drain,
+    input wire [                    1:0] neutral_slot_q,
+    input wire [NEUTRAL_STORE_WIDTH-1:0] neutral_write_address,
+    input wire                           merge_stop,
+    input wire [                    1:0] merge_slot_q,
+    input wire                           charged_write_enable_q,
+    input wire [CHARGED_STORE_WIDTH-1:0] charged_write_address_q,
+    input wire                           list_push,
+    input wire                           list_pop,
+    input wire [                    1:0] list_level_q,
+    input wire                           charged_list_done,
+    input wire                           neutral_fetch_read_enable,
+    input wire [NEUTRAL_STORE_WIDTH-1:0] neutral_fetch_read_address,
+    input wire                           charged_fetch_read_enable,
+    input wire [CHARGED_STORE_WIDTH-1:0] charged_fetch_read_address
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -44,9 +49,11 @@ module fu_sort_checker #(
   `include "fu_schedule.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam PUPPI_DONE_OFFSET = puppi_done_offset(PAIR_UNITS);
   localparam SORT_DELAY = SORT_START_OFFSET - PUPPI_START_OFFSET;
   localparam DONE_DELAY = PUPPI_DONE_OFFSET - PUPPI_START_OFFSET;
-  localparam KEY_WIDTH = 1 + PT_WIDTH + INDEX_WIDTH;
+  localparam NEUTRAL_BANK_BIT = NEUTRAL_STORE_WIDTH - 1;
+  localparam CHARGED_ENTRY_WIDTH = CHARGED_STORE_WIDTH - SLOT_WIDTH;
 
   // ---------------------------------------------------------------------------
   // Strobe spacing and offsets
@@ -78,8 +85,8 @@ module fu_sort_checker #(
   end
 
   wire [31:0] slot_now = puppi_start ? 0 : puppi_slot;
-  wire key_slot = (slot_now < 16)
-              | ((slot_now >= PUPPI_SECOND_BLOCK) & (slot_now < PUPPI_SECOND_BLOCK + 16));
+  wire key_slot = (slot_now < BLOCK_SIZE)
+              | ((slot_now >= PUPPI_SECOND_BLOCK) & (slot_now < PUPPI_SECOND_BLOCK + BLOCK_SIZE));
 
   a_pv_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -180,7 +187,7 @@ module fu_sort_checker #(
 
   wire       neutral_drain_first = neutral_drain & ~neutral_drain_previous;
   wire       charged_write_first = charged_write_enable_q & ~charged_write_previous;
-  wire [1:0] charged_write_bank = charged_write_address_q[6:5];
+  wire [1:0] charged_write_bank = charged_write_address_q[CHARGED_ENTRY_WIDTH+:SLOT_WIDTH];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,7 +203,7 @@ module fu_sort_checker #(
         charged_bank_busy[merge_slot_q]    <= 1'b0;
       end
       if (neutral_drain_first) begin
-        neutral_bank_busy[neutral_write_address[4]] <= 1'b1;
+        neutral_bank_busy[neutral_write_address[NEUTRAL_BANK_BIT]] <= 1'b1;
       end
       if (charged_write_first) begin
         charged_bank_busy[charged_write_bank] <= 1'b1;
@@ -206,11 +213,11 @@ module fu_sort_checker #(
 
   a_neutral_bank_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      neutral_drain_first |-> !neutral_bank_busy[neutral_write_address[4]]);
+      neutral_drain_first |-> !neutral_bank_busy[neutral_write_address[NEUTRAL_BANK_BIT]]);
 
   a_neutral_bank_held_by_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      neutral_drain && !neutral_drain_first |-> neutral_bank_busy[neutral_write_address[4]]);
+      neutral_drain && !neutral_drain_first |-> neutral_bank_busy[neutral_write_address[NEUTRAL_BANK_BIT]]);
 
   a_charged_bank_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -218,11 +225,11 @@ module fu_sort_checker #(
 
   a_neutral_read_own_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      neutral_fetch_read_enable |-> neutral_bank_busy[neutral_fetch_read_address[4]]);
+      neutral_fetch_read_enable |-> neutral_bank_busy[neutral_fetch_read_address[NEUTRAL_BANK_BIT]]);
 
   a_charged_read_own_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      charged_fetch_read_enable |-> charged_bank_busy[charged_fetch_read_address[6:5]]);
+      charged_fetch_read_enable |-> charged_bank_busy[charged_fetch_read_address[CHARGED_ENTRY_WIDTH+:SLOT_WIDTH]]);
 
   // ---------------------------------------------------------------------------
   // Charged lists waiting for their neutrals
@@ -251,11 +258,16 @@ module fu_sort_checker #(
 
   a_neutral_bank_is_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      neutral_drain |-> neutral_write_address[4] == neutral_slot_q[0]);
+      neutral_drain |-> neutral_write_address[NEUTRAL_BANK_BIT] == neutral_slot_q[0]);
 
 endmodule
 
 bind fu_sort fu_sort_checker #(
-    .TRACKS    (TRACKS),
-    .CANDIDATES(CANDIDATES)
+    .TRACKS             (TRACKS),
+    .PAIR_UNITS         (PAIR_UNITS),
+    .CANDIDATES         (CANDIDATES),
+    .BLOCK_SIZE         (BLOCK_SIZE),
+    .KEY_WIDTH          (KEY_WIDTH),
+    .NEUTRAL_STORE_WIDTH(NEUTRAL_STORE_WIDTH),
+    .CHARGED_STORE_WIDTH(CHARGED_STORE_WIDTH)
 ) u_checker (.*);

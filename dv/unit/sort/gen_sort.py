@@ -16,6 +16,11 @@ from gen_common import fu_model  # noqa: E402
 EVENT_INTERVAL = 63
 NEUTRAL_BASE   = 32
 
+# Sizes of the sorter under test, set from the command line
+TRACKS     = common.TRACKS
+PAIR_SLOTS = common.PAIR_SLOTS
+CANDIDATES = common.CANDIDATES
+
 
 # -----------------------------------------------------------------------------
 # Event description
@@ -25,8 +30,8 @@ class Event:
     def __init__(self, rng):
         self.gap = EVENT_INTERVAL
         self.note = ""
-        self.charged = [(0, rng.getrandbits(16)) for _ in range(common.TRACKS)]
-        self.neutral = [(0, rng.getrandbits(16)) for _ in range(common.PAIR_SLOTS)]
+        self.charged = [(0, rng.getrandbits(16)) for _ in range(TRACKS)]
+        self.neutral = [(0, rng.getrandbits(16)) for _ in range(PAIR_SLOTS)]
 
     def keys(self):
         keys = [(pt, slot) for slot, (valid, pt) in enumerate(self.charged) if valid]
@@ -35,9 +40,9 @@ class Event:
 
 
 def expected(event):
-    emitted, truncated = fu_model.sort_keys(event.keys(), common.CANDIDATES)
+    emitted, truncated = fu_model.sort_keys(event.keys(), CANDIDATES)
     indices = [index for _, index in emitted]
-    return len(indices), truncated, indices + [0] * (common.CANDIDATES - len(indices))
+    return len(indices), truncated, indices + [0] * (CANDIDATES - len(indices))
 
 
 def pick_pt(rng, pool):
@@ -49,8 +54,8 @@ def pick_pt(rng, pool):
 def random_event(rng, charged_fraction, neutral_fraction):
     event = Event(rng)
     pool = [rng.getrandbits(16) for _ in range(3)] + [0, 0xFFFF, rng.randint(0, 50)]
-    event.charged = [(int(rng.random() < charged_fraction), pick_pt(rng, pool)) for _ in range(common.TRACKS)]
-    event.neutral = [(int(rng.random() < neutral_fraction), pick_pt(rng, pool)) for _ in range(common.PAIR_SLOTS)]
+    event.charged = [(int(rng.random() < charged_fraction), pick_pt(rng, pool)) for _ in range(TRACKS)]
+    event.neutral = [(int(rng.random() < neutral_fraction), pick_pt(rng, pool)) for _ in range(PAIR_SLOTS)]
     event.note = "random"
     return event
 
@@ -62,29 +67,36 @@ def random_event(rng, charged_fraction, neutral_fraction):
 def directed_events(rng):
     events = []
 
+    # Slots past the sizes under test are left out
     def build(note, charged, neutral):
         event = Event(rng)
         for slot, pt in charged.items():
-            event.charged[slot] = (1, pt)
+            if slot < TRACKS:
+                event.charged[slot] = (1, pt)
         for slot, pt in neutral.items():
-            event.neutral[slot] = (1, pt)
+            if slot < PAIR_SLOTS:
+                event.neutral[slot] = (1, pt)
         event.note = note
         events.append(event)
 
+    last_track = TRACKS - 1
+    last_slot = PAIR_SLOTS - 1
+    half = PAIR_SLOTS // 2
     build("empty event", {}, {})
-    build("one charged key", {17: 300}, {})
-    build("one neutral key of zero pT", {}, {31: 0})
-    build("32 keys, no truncation", {slot: 1000 + slot for slot in range(16)},
-          {slot: 2000 - slot for slot in range(0, 32, 2)})
-    build("33 keys, one truncated", {slot: 500 for slot in range(30)}, {5: 499, 20: 501, 31: 500})
-    build("all keys equal", {slot: 777 for slot in range(30)}, {slot: 777 for slot in range(32)})
-    build("ties across charged and neutral", {0: 5, 29: 9, 3: 9, 4: 0xFFFF},
-          {0: 9, 15: 9, 16: 0xFFFF, 31: 5})
-    build("charged only, full", {slot: (slot * 37) % 11 for slot in range(30)}, {})
-    build("neutral only, full", {}, {slot: (slot * 53) % 7 for slot in range(32)})
-    build("second block only", {}, {slot: 100 + slot for slot in range(16, 32)})
-    build("extremes", {slot: (0, 0xFFFF)[slot & 1] for slot in range(30)},
-          {slot: (0xFFFF, 0, 0xFFFE)[slot % 3] for slot in range(32)})
+    build("one charged key", {min(17, last_track): 300}, {})
+    build("one neutral key of zero pT", {}, {last_slot: 0})
+    build("CANDIDATES keys or fewer, no truncation", {slot: 1000 + slot for slot in range(CANDIDATES // 2)},
+          {slot: 2000 - slot for slot in range(0, PAIR_SLOTS, 2)})
+    build("all charged and three neutral keys", {slot: 500 for slot in range(TRACKS)},
+          {5 % PAIR_SLOTS: 499, 20 % PAIR_SLOTS: 501, last_slot: 500})
+    build("all keys equal", {slot: 777 for slot in range(TRACKS)}, {slot: 777 for slot in range(PAIR_SLOTS)})
+    build("ties across charged and neutral", {0: 5, last_track: 9, 3: 9, 4: 0xFFFF},
+          {0: 9, half - 1: 9, half: 0xFFFF, last_slot: 5})
+    build("charged only, full", {slot: (slot * 37) % 11 for slot in range(TRACKS)}, {})
+    build("neutral only, full", {}, {slot: (slot * 53) % 7 for slot in range(PAIR_SLOTS)})
+    build("second block only", {}, {slot: 100 + slot for slot in range(half, PAIR_SLOTS)})
+    build("extremes", {slot: (0, 0xFFFF)[slot & 1] for slot in range(TRACKS)},
+          {slot: (0xFFFF, 0, 0xFFFE)[slot % 3] for slot in range(PAIR_SLOTS)})
     return events
 
 
@@ -154,7 +166,14 @@ CASES = {
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("outdir")
+    parser.add_argument("--tracks", type=int, default=common.TRACKS)
+    parser.add_argument("--pair-units", type=int, default=common.PAIR_SLOTS // 2)
+    parser.add_argument("--candidates", type=int, default=common.CANDIDATES)
     arguments = parser.parse_args()
+    global TRACKS, PAIR_SLOTS, CANDIDATES
+    TRACKS = arguments.tracks
+    PAIR_SLOTS = 2 * arguments.pair_units
+    CANDIDATES = arguments.candidates
     for name, (function, seed) in CASES.items():
         function(os.path.join(arguments.outdir, "sort_%s.case" % name), seed)
         print("sort_%s" % name)

@@ -8,8 +8,14 @@
 // The descriptors are driven only in their strobe cycles, with random values
 // in every other cycle, unless +hold_descriptors is given.
 // Counters and flags shared with the sequence use blocking assignments.
+// Sizes given with -G are 32-bit integers, and the schedule counts are longint.
 /* verilator lint_off BLKSEQ */
-module tb_sort;
+/* verilator lint_off WIDTHEXPAND */
+module tb_sort #(
+    parameter TRACKS     = 30,
+    parameter PAIR_UNITS = 16,
+    parameter CANDIDATES = 32
+);
 
   /* verilator lint_off UNUSEDPARAM */
   `include "fu_fields.vh"
@@ -20,10 +26,11 @@ module tb_sort;
 
   localparam string TB_NAME = "tb_sort";
   localparam bit REPORT_PHASE = 1'b0;
-  localparam TRACKS = 30;
-  localparam CANDIDATES = 32;
-  localparam PAIR_UNITS = 16;
   localparam SLOTS = 2 * PAIR_UNITS;
+  localparam TRACK_SELECT_WIDTH = $clog2(TRACKS);
+  localparam SLOT_SELECT_WIDTH = $clog2(SLOTS);
+  localparam POSITION_SELECT_WIDTH = $clog2(CANDIDATES);
+  localparam PUPPI_DONE_OFFSET = puppi_done_offset(PAIR_UNITS);
   localparam MAX_EVENTS = 100;
   localparam RANDOM_WIDTH = 128;
   localparam KEY_WIDTH = PT_WIDTH + 1;
@@ -61,6 +68,7 @@ module tb_sort;
 
   fu_sort #(
       .TRACKS    (TRACKS),
+      .PAIR_UNITS(PAIR_UNITS),
       .CANDIDATES(CANDIDATES)
   ) u_sort (
       .clk             (clk),
@@ -130,8 +138,8 @@ module tb_sort;
           pv_descriptor <= event_pv_descriptor[number];
         end
         if (slot >= 0 && slot < TRACKS) begin
-          pv_key_valid <= event_charged[number][5'(slot)][PT_WIDTH];
-          pv_key_pt    <= event_charged[number][5'(slot)][PT_WIDTH-1:0];
+          pv_key_valid <= event_charged[number][TRACK_SELECT_WIDTH'(slot)][PT_WIDTH];
+          pv_key_pt    <= event_charged[number][TRACK_SELECT_WIDTH'(slot)][PT_WIDTH-1:0];
           pv_key_index <= INDEX_WIDTH'(slot);
         end
         slot = offset_of(number, PUPPI_START_OFFSET);
@@ -140,11 +148,11 @@ module tb_sort;
         else if (slot >= PAIR_UNITS) slot = -1;
         if (slot >= 0 && slot < SLOTS) begin
           puppi_key_strobe <= 1'b1;
-          puppi_key_valid  <= event_neutral[number][5'(slot)][PT_WIDTH];
-          puppi_key_pt     <= event_neutral[number][5'(slot)][PT_WIDTH-1:0];
+          puppi_key_valid  <= event_neutral[number][SLOT_SELECT_WIDTH'(slot)][PT_WIDTH];
+          puppi_key_pt     <= event_neutral[number][SLOT_SELECT_WIDTH'(slot)][PT_WIDTH-1:0];
           puppi_key_index  <= INDEX_WIDTH'(32 + slot);
         end
-        if (offset_of(number, PUPPI_DONE_OFFSET) == 0) begin
+        if (offset_of(number, longint'(PUPPI_DONE_OFFSET)) == 0) begin
           puppi_done       <= 1'b1;
           puppi_descriptor <= event_puppi_descriptor[number];
         end
@@ -212,12 +220,12 @@ module tb_sort;
                        expected_valid,
                        sort_index_valid
                        ));
-        else if (expected_valid && sort_index !== event_indices[stream_event][5'(position)])
+        else if (expected_valid && sort_index !== event_indices[stream_event][POSITION_SELECT_WIDTH'(position)])
           report_error($sformatf(
                        "event %0d position %0d: index expected %0d seen %0d",
                        stream_event,
                        position,
-                       event_indices[stream_event][5'(position)],
+                       event_indices[stream_event][POSITION_SELECT_WIDTH'(position)],
                        sort_index
                        ));
       end else if (sort_index_valid) begin
