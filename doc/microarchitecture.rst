@@ -19,7 +19,7 @@ fu_link   Links tracks to clusters and muons with 20 dR2 lanes in two passes
 fu_esum   Sums linked track pT per cluster, calibrates clusters, writes the neutral list
 fu_pv     Chooses the vertex, removes charged pile-up, writes references and charged payloads
 fu_puppi  Weighs 32 neutrals with 16 pair units in two passes
-fu_sort   Sorts charged and neutral keys and merges them to the top 32
+fu_sort   Sorts charged and neutral keys and merges them to the top CANDIDATES
 fu_out    Builds and emits the output words at fixed latency, applies the drop rule
 fu_csr    APB registers, the two configuration banks and their tables
 ========= ========================================================================
@@ -121,12 +121,39 @@ References pass from pair unit to pair unit, one unit per cycle, rather than to 
 fu_sort
 -------
 
-A key is ``{valid, pT, ~index}``, so one unsigned compare orders by pT and then by the lower index, and absent keys sort last. A folded bitonic block (``fu_sort_block``) runs the ten stages of a 16-key network on eight comparators, one stage per cycle. The charged blocks are sorted and merged on arrival into a 32-entry ordered list in a four-bank key store. Neutral block 0 drains into a two-bank key store, and neutral block 1 waits in a hold register because it lives less than 63 cycles. Two merge nodes, each comparing once per cycle, merge the neutral blocks and then the charged list. The bank of the neutral keys comes from the charged side of the same event through a four-entry queue, because the final descriptor arrives only with the last key. Both sides of an event start from its ``link_start``, so its charged list enters the queue at T0+116, before its ``puppi_start`` at T0+172. The queue therefore keeps no level, and a bound assertion checks that every ``puppi_start`` finds a list in it.
+A key is ``{valid, pT, ~index}``, so one unsigned compare orders by pT and then by the lower index, and absent keys sort last.
+
+The sorter works on blocks of B keys. B is the smallest power of two, at least 2, that holds PAIR_UNITS keys and half of TRACKS. It is 16 at the full size and 4 at the reduced size. A folded bitonic block (``fu_sort_block``) runs the S = log2(B) (log2(B) + 1) / 2 stages of a B-key network on B / 2 comparators, one stage per cycle. That is ten stages on eight comparators at the full size and three stages on two at the reduced size. The charged keys arrive as two blocks of B, which are sorted and merged on arrival into an ordered list of 2B entries in a four-bank key store. Neutral block 0 drains into a two-bank key store of B entries per bank, and neutral block 1 waits in a hold register of B keys because it lives less than 63 cycles. Two merge nodes, each comparing once per cycle, merge the neutral blocks and then the charged list, and the top node passes on CANDIDATES keys from ``sort_start``. The bank of the neutral keys comes from the charged side of the same event through a four-entry queue, because the final descriptor arrives only with the last key. Both sides of an event start from its ``link_start``, so its charged list enters the queue by T0+116, before its ``puppi_start`` at T0+172. The queue therefore keeps no level, and a bound assertion checks that every ``puppi_start`` finds a list in it.
+
+The internal phases follow from B and S as listed below. The strobes of the schedule, ``sort_start`` among them, do not move.
+
+========================== ============================== ========= ============
+Phase                      Cycle                          Full size Reduced size
+========================== ============================== ========= ============
+Charged block 0 loaded     ``pv_start`` + B               16        4
+Charged block 1 loaded     ``pv_start`` + 2B              32        8
+Charged merge begins       ``pv_start`` + 2B + 1 + S      43        12
+Charged list complete      ``pv_start`` + 4B + 1 + S      75        20
+Neutral block 0 sorted     ``puppi_start`` + B            16        4
+Neutral block 1 sorted     ``puppi_start`` + 30 + B       46        34
+Final merge begins         ``puppi_start`` + 28 + B + S   54        35
+First sorted index         ``puppi_start`` + 68           68        68
+========================== ============================== ========= ============
+
+A parameter set that breaks one of the conditions below stops elaboration at a module whose name states the problem. B is therefore at most 16, so PAIR_UNITS is at most 16 and TRACKS at most 32. CANDIDATES is at most 50 at the full size and at most 31 at the reduced size.
+
+================================================ ========================================================
+Missing module                                   Condition
+================================================ ========================================================
+``fu_sort_error_charged_blocks_exceed_interval`` 4B + 1 + S is at most 63 + B and below 131
+``fu_sort_error_neutral_blocks_exceed_schedule`` B + S is at most 30
+``fu_sort_error_candidates_exceed_merge``        B + S is below 35, and CANDIDATES is at most 24 + B + S
+================================================ ========================================================
 
 fu_out
 ------
 
-Payloads are read by index at ``sort_start`` + j, built into candidate words, and written into the 128 x 64 buffer two cycles later. A new event takes the lowest free slot and a four-entry queue keeps event order, because a held event can keep its slot while later events are dropped around it. Each slot has a timer relative to its scheduled header cycle. The head event commits when the timer is in range and the link is free, and is dropped when the timer passes SLACK without a commit. The output registers are loaded one word ahead from the buffer.
+Payloads are read by index at ``sort_start`` + j, built into candidate words, and written into the buffer two cycles later. The buffer has four slots of 64-bit words, each slot as deep as CANDIDATES rounded up to a power of two, so it is 128 x 64 at the full size and 32 x 64 at the reduced size. The stored counts are as wide as CANDIDATES needs. A new event takes the lowest free slot and a four-entry queue keeps event order, because a held event can keep its slot while later events are dropped around it. Each slot has a timer relative to its scheduled header cycle. The head event commits when the timer is in range and the link is free, and is dropped when the timer passes SLACK without a commit. The output registers are loaded one word ahead from the buffer.
 
 Storage
 =======

@@ -66,7 +66,7 @@ module fu_out #(
   localparam ENTRY_WIDTH = entry_width(CANDIDATES);
   localparam BUFFER_DEPTH = SLOTS << ENTRY_WIDTH;
   localparam BUFFER_ADDRESS_WIDTH = SLOT_INDEX_WIDTH + ENTRY_WIDTH;
-  localparam COUNT_WIDTH = OUT_HEADER_COUNT_WIDTH;
+  localparam COUNT_WIDTH = entry_width(CANDIDATES + 1);
   localparam DROPS_WIDTH = OUT_HEADER_DROPS_WIDTH;
   localparam TIMER_WIDTH = 8;
   localparam STALL_WIDTH = SLACK_WIDTH + 1;
@@ -106,6 +106,7 @@ module fu_out #(
                                                      : fill_bank_q;
   wire [ENTRY_WIDTH-1:0] fill_position = sort_start ? {ENTRY_WIDTH{1'b0}} : fill_position_q;
   wire fill_neutral = sort_index[INDEX_WIDTH-1];
+  wire [COUNT_WIDTH-1:0] start_count = sort_count[COUNT_WIDTH-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,12 +217,19 @@ module fu_out #(
   wire commit = head_due & head_in_time & link_free;
   wire drop = head_due & head_at_deadline & ~commit & ~last_accept;
 
+  reg [OUT_HEADER_COUNT_WIDTH-1:0] header_count;
+
+  always @(*) begin
+    header_count                  = {OUT_HEADER_COUNT_WIDTH{1'b0}};
+    header_count[COUNT_WIDTH-1:0] = head_count;
+  end
+
   wire [WORD_WIDTH-1:0] header_word = {
     1'b1,
     {(WORD_WIDTH - 1 - OUT_HEADER_DROPS_LSB - DROPS_WIDTH) {1'b0}},
     drop_count_q,
     slot_flags_q[head_slot_q],
-    head_count,
+    header_count,
     head_bank,
     slot_mode_q[head_slot_q],
     slot_id_q[head_slot_q]
@@ -263,7 +271,7 @@ module fu_out #(
                      - {{SLOT_INDEX_WIDTH{1'b0}}, order_pop};
       if (sort_start) begin
         slot_full_q[allocate_slot] <= 1'b1;
-        slot_timer_q[allocate_slot]  <= {{(TIMER_WIDTH - COUNT_WIDTH) {1'b0}}, sort_count}
+        slot_timer_q[allocate_slot]  <= {{(TIMER_WIDTH - COUNT_WIDTH) {1'b0}}, start_count}
                                       - TIMER_LOAD;
         order_slot_q[order_write_q] <= allocate_slot;
         order_write_q <= order_write_q + 1'b1;
@@ -277,7 +285,7 @@ module fu_out #(
       slot_mode_q[allocate_slot]  <= sort_descriptor[DESC_MODE_LSB+:MODE_WIDTH];
       slot_bank_q[allocate_slot]  <= sort_descriptor[DESC_BANK_BIT];
       slot_flags_q[allocate_slot] <= sort_descriptor[DESC_FLAGS_LSB+:FLAG_WIDTH];
-      slot_count_q[allocate_slot] <= sort_count;
+      slot_count_q[allocate_slot] <= start_count;
     end
   end
 
@@ -377,6 +385,7 @@ module fu_out #(
   wire unused_bits = &{
     1'b0,
     sort_descriptor,
+    sort_count,
     csr_config_bank0,
     csr_config_bank1,
     buffer_read_data[WORD_WIDTH-1:WORD_WIDTH-1]
