@@ -132,10 +132,11 @@ module fu_sort #(
 
   // A read-ahead stream is popped at most CANDIDATES + 2 times and reads three
   // entries ahead, so its position must not wrap before CANDIDATES + 5.
-  localparam NEUTRAL_POSITION_WIDTH = (NEUTRAL_ENTRY_WIDTH + 2 > value_width(CANDIDATES + 5))
-                                    ? NEUTRAL_ENTRY_WIDTH + 2 : value_width(CANDIDATES + 5);
-  localparam CHARGED_POSITION_WIDTH = (CHARGED_ENTRY_WIDTH + 2 > value_width(CANDIDATES + 5))
-                                    ? CHARGED_ENTRY_WIDTH + 2 : value_width(CANDIDATES + 5);
+  localparam REACH_WIDTH = value_width(CANDIDATES + 5);
+  localparam NEUTRAL_POSITION_WIDTH = (NEUTRAL_ENTRY_WIDTH + 2 > REACH_WIDTH)
+                                    ? NEUTRAL_ENTRY_WIDTH + 2 : REACH_WIDTH;
+  localparam CHARGED_POSITION_WIDTH = (CHARGED_ENTRY_WIDTH + 2 > REACH_WIDTH)
+                                    ? CHARGED_ENTRY_WIDTH + 2 : REACH_WIDTH;
 
   // ---------------------------------------------------------------------------
   // Parameter checks

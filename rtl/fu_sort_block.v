@@ -95,8 +95,8 @@ module fu_sort_block #(
   // ---------------------------------------------------------------------------
   // Key registers
   // ---------------------------------------------------------------------------
-  reg  [KEY_WIDTH-1:0] key_q        [0:BLOCK_SIZE-1];
-  wire [KEY_WIDTH-1:0] sorted_key   [0:BLOCK_SIZE-1];
+  reg [KEY_WIDTH-1:0] key_q[0:BLOCK_SIZE-1];
+  wire [KEY_WIDTH-1:0] sorted_key[0:BLOCK_SIZE-1];
 
   // ---------------------------------------------------------------------------
   // Compare-exchange column
@@ -104,8 +104,8 @@ module fu_sort_block #(
   // BLOCK_SIZE / 2 comparators serve every stage. Pair p at distance 2^d joins
   // the key whose index is p with a zero inserted at bit d and its partner
   // with a one.
-  wire [KEY_WIDTH-1:0] pair_low_key [     0:PAIRS-1];
-  wire [KEY_WIDTH-1:0] pair_high_key[     0:PAIRS-1];
+  wire [KEY_WIDTH-1:0] pair_low_key[0:PAIRS-1];
+  wire [KEY_WIDTH-1:0] pair_high_key[0:PAIRS-1];
 
   genvar pair;
   genvar distance;

@@ -1,38 +1,40 @@
 // =============================================================================
 // fu_formal_sort_block.sv
-// Formal harness for the sixteen-key bitonic block
+// Formal harness for the bitonic block
 // =============================================================================
 
 module fu_formal_sort_block #(
-    parameter KEY_WIDTH = 1
+    parameter KEY_WIDTH  = 1,
+    parameter BLOCK_SIZE = 16
 ) (
-    input wire                    clk,
-    input wire                    fill_by_shift,
-    input wire [   KEY_WIDTH-1:0] block_shift_key,
-    input wire [16*KEY_WIDTH-1:0] block_load_keys,
-    input wire [   KEY_WIDTH-1:0] watched_key
+    input wire                            clk,
+    input wire                            fill_by_shift,
+    input wire [           KEY_WIDTH-1:0] block_shift_key,
+    input wire [BLOCK_SIZE*KEY_WIDTH-1:0] block_load_keys,
+    input wire [           KEY_WIDTH-1:0] watched_key
 );
 
-  localparam BLOCK_SIZE = 16;
-  localparam SORT_STAGES = 10;
-  localparam COUNT_WIDTH = 5;
-  localparam STEP_WIDTH = 6;
+  localparam BLOCK_LOG = $clog2(BLOCK_SIZE);
+  localparam SORT_STAGES = BLOCK_LOG * (BLOCK_LOG + 1) / 2;
+  localparam STAGE_WIDTH = (SORT_STAGES > 2) ? $clog2(SORT_STAGES) : 1;
+  localparam COUNT_WIDTH = BLOCK_LOG + 1;
+  localparam STEP_WIDTH = $clog2(BLOCK_SIZE + SORT_STAGES + 2) + 1;
 
   // ---------------------------------------------------------------------------
   // Program
   // ---------------------------------------------------------------------------
-  // Step 0 loads or step 0 to 15 shift, then the ten stages run in order, as
-  // fu_sort drives them, and the keys are checked in the step after.
-  reg  [STEP_WIDTH-1:0] step = {STEP_WIDTH{1'b0}};
-  reg                   shift_fill;
+  // Step 0 loads or steps 0 to BLOCK_SIZE - 1 shift, then the stages run in
+  // order, as fu_sort drives them, and the keys are checked in the step after.
+  reg  [ STEP_WIDTH-1:0] step = {STEP_WIDTH{1'b0}};
+  reg                    shift_fill;
 
-  wire [STEP_WIDTH-1:0] sort_first = shift_fill ? BLOCK_SIZE : 1;
-  wire                  block_load = ~shift_fill & (step == 0);
-  wire                  block_shift = shift_fill & (step < BLOCK_SIZE);
-  wire                  block_sort = (step >= sort_first) & (step < sort_first + SORT_STAGES);
-  wire [STEP_WIDTH-1:0] stage_step = step - sort_first;
-  wire [           3:0] block_stage = stage_step[3:0];
-  wire                  check_step = (step == sort_first + SORT_STAGES);
+  wire [ STEP_WIDTH-1:0] sort_first = shift_fill ? BLOCK_SIZE : 1;
+  wire                   block_load = ~shift_fill & (step == 0);
+  wire                   block_shift = shift_fill & (step < BLOCK_SIZE);
+  wire                   block_sort = (step >= sort_first) & (step < sort_first + SORT_STAGES);
+  wire [ STEP_WIDTH-1:0] stage_step = step - sort_first;
+  wire [STAGE_WIDTH-1:0] block_stage = stage_step[STAGE_WIDTH-1:0];
+  wire                   check_step = (step == sort_first + SORT_STAGES);
 
   always @(posedge clk) begin
     if (step != {STEP_WIDTH{1'b1}}) begin
@@ -52,10 +54,11 @@ module fu_formal_sort_block #(
     end
   end
 
-  wire [16*KEY_WIDTH-1:0] block_keys;
+  wire [BLOCK_SIZE*KEY_WIDTH-1:0] block_keys;
 
   fu_sort_block #(
-      .KEY_WIDTH(KEY_WIDTH)
+      .KEY_WIDTH (KEY_WIDTH),
+      .BLOCK_SIZE(BLOCK_SIZE)
   ) u_block (
       .clk            (clk),
       .block_shift    (block_shift),

@@ -82,7 +82,8 @@ module fu_formal_sort_block_sva #(
     end
   endfunction
 
-  function automatic permutation(input [BLOCK_SIZE*KEY_WIDTH-1:0] first, input [BLOCK_SIZE*KEY_WIDTH-1:0] second);
+  function automatic permutation(input [BLOCK_SIZE*KEY_WIDTH-1:0] first,
+                                 input [BLOCK_SIZE*KEY_WIDTH-1:0] second);
     integer position;
     integer other;
     integer first_count;

@@ -4,19 +4,19 @@
 // =============================================================================
 
 module fu_formal_sort_threshold #(
-    parameter KEY_WIDTH = 4
+    parameter KEY_WIDTH   = 4,
+    parameter BLOCK_SIZE  = 16,
+    parameter STAGE_WIDTH = 4
 ) (
-    input wire                    clk,
-    input wire                    block_shift,
-    input wire [   KEY_WIDTH-1:0] block_shift_key,
-    input wire                    block_load,
-    input wire [16*KEY_WIDTH-1:0] block_load_keys,
-    input wire                    block_sort,
-    input wire [             3:0] block_stage,
-    input wire [   KEY_WIDTH-1:0] threshold
+    input wire                            clk,
+    input wire                            block_shift,
+    input wire [           KEY_WIDTH-1:0] block_shift_key,
+    input wire                            block_load,
+    input wire [BLOCK_SIZE*KEY_WIDTH-1:0] block_load_keys,
+    input wire                            block_sort,
+    input wire [         STAGE_WIDTH-1:0] block_stage,
+    input wire [           KEY_WIDTH-1:0] threshold
 );
-
-  localparam BLOCK_SIZE = 16;
 
   // ---------------------------------------------------------------------------
   // Threshold held for the whole trace
@@ -47,11 +47,12 @@ module fu_formal_sort_threshold #(
     end
   end
 
-  wire [16*KEY_WIDTH-1:0] wide_keys;
-  wire [  BLOCK_SIZE-1:0] bit_keys;
+  wire [BLOCK_SIZE*KEY_WIDTH-1:0] wide_keys;
+  wire [          BLOCK_SIZE-1:0] bit_keys;
 
   fu_sort_block #(
-      .KEY_WIDTH(KEY_WIDTH)
+      .KEY_WIDTH (KEY_WIDTH),
+      .BLOCK_SIZE(BLOCK_SIZE)
   ) u_wide (
       .clk            (clk),
       .block_shift    (block_shift),
@@ -64,7 +65,8 @@ module fu_formal_sort_threshold #(
   );
 
   fu_sort_block #(
-      .KEY_WIDTH(1)
+      .KEY_WIDTH (1),
+      .BLOCK_SIZE(BLOCK_SIZE)
   ) u_bit (
       .clk            (clk),
       .block_shift    (block_shift),
