@@ -58,7 +58,21 @@ The proofs are listed below. Times are those of one run of ``dv/formal/run_forma
      - prove, k-induction, depth 1
      - pass
      - 21 s
-     - Key widths above 4, up to the 23 bits of fu_sort. The merge, the ordered key store and the truncation to 32 in fu_sort.
+     - Key widths above 4, up to the 23 bits of fu_sort. The merge, the ordered key store and the truncation to CANDIDATES in fu_sort.
+   * - fu_sort_block_reduced
+     - fu_formal_sort_block.sv
+     - The properties of fu_sort_block for the block of four keys of the reduced size, after a load or four shifts and then stages 0 to 2 in order.
+     - bmc, depth 10, which spans the whole program
+     - pass
+     - 2 s, in a run of the four sort proofs alone
+     - As fu_sort_block.
+   * - fu_sort_threshold_reduced
+     - fu_formal_sort_threshold.sv
+     - The property of fu_sort_threshold for the block of four keys of the reduced size, at key width 4.
+     - prove, k-induction, depth 1
+     - pass
+     - 3 s, in a run of the four sort proofs alone
+     - As fu_sort_threshold.
    * - fu_out_stream
      - fu_formal_out.sv
      - ``out_tvalid`` is held and ``out_tdata`` and ``out_tlast`` are stable until the handshake. No gap inside an event. ``out_tvalid`` is low in reset.
@@ -180,9 +194,9 @@ Each harness constrains only what the neighbouring units and the APB host guaran
      - Reset in the first cycle. Every other input is free in every cycle, including close, drop and flush on a link without a pending frame.
    * - fu_csr
      - Reset in the first cycle, then ``rst_n`` free. The APB host keeps the protocol: a setup phase before each access phase, and address, direction, data and strobes held until PREADY. A retire names a bank with an event in flight, and at most 8 events are in flight, since the schedule holds far fewer. TRACKS, HADRONIC, EM and MUONS are 4, 3, 2 and 1, which changes only CONFIG_ID.
-   * - fu_sort_block
-     - The block is driven as fu_sort drives it: a load in one cycle or shifts in sixteen, then stages 0 to 9 in consecutive cycles. Keys are one bit wide.
-   * - fu_sort_threshold
+   * - fu_sort_block, fu_sort_block_reduced
+     - The block is driven as fu_sort drives it: a load in one cycle or shifts in B cycles, then stages 0 to S - 1 in consecutive cycles. B is 16 with S = 10 for fu_sort_block and 4 with S = 3 for the reduced proof. Keys are one bit wide.
+   * - fu_sort_threshold, fu_sort_threshold_reduced
      - Load, shift, sort and stage are free in every cycle, and the threshold is held. The two blocks start from equal images.
    * - fu_out_stream, fu_out_framing
      - Reset in the first cycle, then ``rst_n`` free. ``sort_start`` at least 63 cycles apart and only out of reset, ``sort_count`` at most CANDIDATES, ``sort_index_valid`` in the first ``sort_count`` cycles from ``sort_start``. Descriptor, indices, payload read data and ``out_tready`` are free. SLACK of each bank is free and held for the whole trace. CANDIDATES is 2 for framing and 4 for the stream proof.
@@ -211,7 +225,7 @@ The proofs leave the following to simulation. Each item is checked by the concur
 * OUTPUT_STALL and the out_status_set pulses of fu_out are not proved.
 * fu_out_stream, fu_out_framing and fu_out_drop hold SLACK for the whole trace. fu_out_order lets SLACK change while its bank holds no waiting event and no event on the link.
 * fu_csr proves no counter other than the busy counts, no register read-back value other than STATUS, and no table contents. The interrupt and sticky bits are not proved.
-* fu_sort_block proves ordering and permutation for one-bit keys, and fu_sort_threshold carries them to key width 4, not to the full width of 23 bits. The two-block merge of fu_sort, its ordered key store and truncation to 32 are not proved.
+* fu_sort_block proves ordering and permutation for one-bit keys, and fu_sort_threshold carries them to key width 4, not to the full width of 23 bits. The blocks of 16 and of 4 keys are proved, not those of 2 and 8. The two-block merge of fu_sort, its ordered key store and truncation to CANDIDATES are not proved.
 * fu_in_frame proves one link tracker alone. The close decision over five links, the older-ID discard and the close spacing of fu_in are not proved.
 * fu_esum_accumulate proves the track sums of fu_esum_accumulate alone, and fu_esum_filter the updates, clears and scan reads that fu_esum gives it. Every assumption of fu_esum_accumulate is a property of fu_esum_filter, so together they give the track sum of the datasheet at each scan read. The two proofs are joined by this argument, not by one run. The scan against the mode's cluster counts, the calibration and the neutral list are checked in simulation only.
 * fu_link_min_tree proves the trees of 1 to 8 and 20 inputs, and fu_link_muon the muon unit with events of 4 tracks. The lane distances, the pass combine, the result flags and the track read sequencer of fu_link are checked in simulation only.
@@ -238,7 +252,7 @@ The checker modules below restate the properties as concurrent assertions with i
      - The fu_csr proof, with the same bank model, and every retire names a busy bank.
    * - fu_formal_sort_block_sva.sv
      - fu_sort_block
-     - Stages run in order, each stage equals a reference compare-exchange stage at full key width and keeps the keys a permutation, and the keys are ordered after stage 9.
+     - Stages run in order, each stage equals a reference compare-exchange stage at full key width and keeps the keys a permutation, and the keys are ordered after the last stage.
    * - fu_formal_out_sva.sv
      - fu_out
      - The fu_out_stream, fu_out_framing, fu_out_order and fu_out_drop proofs, with whole candidate words compared against what the sorter and payload stores supplied at CANDIDATES = 32. The header and drop decisions of the oldest waiting event are due in the cycle that the drop rule names, and resolution is bounded from its deadline or from the resolution of the event before it.
