@@ -239,6 +239,8 @@ The unit testbenches below run under ``make test-unit``. Their cases come from g
      - fu_puppi weights against the model, with random logistic tables, sparse events and pairs at chosen dR2.
    * - sort_random, sort_mixed, sort_directed
      - fu_sort order and truncation against the model, with descriptors driven only in their strobe cycles.
+   * - sort_reduced_random, sort_reduced_mixed, sort_reduced_directed
+     - The sorter cases at the TRACKS, PAIR_UNITS and CANDIDATES of ``syn/reduced.mk``, where candidate truncation happens. ``dv/unit/sort/run_sort_reduced.sh`` runs them, and ``make test-unit`` does not.
    * - ram_wrappers
      - fu_ram_1r1w and fu_reset_sync against behavioral references with random traffic, in the flop build and with the macro models.
 
