@@ -140,14 +140,14 @@ Final merge begins         ``puppi_start`` + 28 + B + S   54        35
 First sorted index         ``puppi_start`` + 68           68        68
 ========================== ============================== ========= ============
 
-A parameter set that breaks one of the conditions below stops elaboration at a module whose name states the problem. B is therefore at most 16, so PAIR_UNITS is at most 16 and TRACKS at most 32. CANDIDATES is at most 50 at the full size and at most 31 at the reduced size.
+A parameter set that breaks one of the conditions below stops elaboration at a module whose name states the problem. B is therefore at most 16, so PAIR_UNITS is at most 16 and TRACKS at most 32. CANDIDATES is at most 49 at the full size and at most 30 at the reduced size.
 
 ================================================ ========================================================
 Missing module                                   Condition
 ================================================ ========================================================
 ``fu_sort_error_charged_blocks_exceed_interval`` 4B + 1 + S is at most 63 + B and below 131
 ``fu_sort_error_neutral_blocks_exceed_schedule`` B + S is at most 30
-``fu_sort_error_candidates_exceed_merge``        B + S is below 35, and CANDIDATES is at most 24 + B + S
+``fu_sort_error_candidates_exceed_merge``        B + S is below 35, and CANDIDATES is at most 23 + B + S
 ================================================ ========================================================
 
 fu_out

@@ -151,9 +151,9 @@ module fu_sort #(
   // Neutral block 0 must be sorted and drained before block 1 arrives.
   localparam NEUTRAL_FITS = (BLOCK_SIZE + SORT_STAGES <= PUPPI_SECOND_BLOCK);
   // The list node must push once before the top node selects, and the final
-  // merge must end before the next event's merge begins.
+  // merge must stop before the next event's merge begins.
   localparam MERGE_FITS = (NEUTRAL_COPY_CYCLE + 2 < SORT_DISTANCE - 1)
-                        & (SORT_DISTANCE + 1 - NEUTRAL_COPY_CYCLE + CANDIDATES <= EVENT_INTERVAL);
+                        & (SORT_DISTANCE + 1 - NEUTRAL_COPY_CYCLE + CANDIDATES < EVENT_INTERVAL);
 
   generate
     // Verilog-2005 has no $error, so a missing module stops elaboration
