@@ -5,28 +5,29 @@
 `include "fu_defaults.vh"
 
 module fu_out_checker #(
-    parameter CANDIDATES = `FU_CANDIDATES
+    parameter CANDIDATES           = `FU_CANDIDATES,
+    parameter BUFFER_ADDRESS_WIDTH = 7
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        sort_start,
-    input wire [70:0] sort_descriptor,
-    input wire [ 5:0] sort_count,
-    input wire [63:0] out_tdata,
-    input wire        out_tvalid,
-    input wire        out_tready,
-    input wire        out_tlast,
-    input wire        out_retire,
-    input wire        out_retire_bank,
-    input wire        out_emitted,
-    input wire        out_dropped,
-    input wire [ 3:0] slot_full_q,
-    input wire [ 1:0] allocate_slot,
-    input wire        buffer_write_enable_s2,
-    input wire [ 6:0] buffer_write_address_s2,
-    input wire        commit,
-    input wire        drop,
-    input wire [ 7:0] head_timer
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            sort_start,
+    input wire [                    70:0] sort_descriptor,
+    input wire [                     5:0] sort_count,
+    input wire [                    63:0] out_tdata,
+    input wire                            out_tvalid,
+    input wire                            out_tready,
+    input wire                            out_tlast,
+    input wire                            out_retire,
+    input wire                            out_retire_bank,
+    input wire                            out_emitted,
+    input wire                            out_dropped,
+    input wire [                     3:0] slot_full_q,
+    input wire [                     1:0] allocate_slot,
+    input wire                            buffer_write_enable_s2,
+    input wire [BUFFER_ADDRESS_WIDTH-1:0] buffer_write_address_s2,
+    input wire                            commit,
+    input wire                            drop,
+    input wire [                     7:0] head_timer
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -164,7 +165,8 @@ module fu_out_checker #(
 
   a_write_into_own_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      buffer_write_enable_s2 && !sort_start |-> buffer_write_address_s2[6:5] == filled_slot);
+      buffer_write_enable_s2 && !sort_start
+      |-> buffer_write_address_s2[BUFFER_ADDRESS_WIDTH-1-:2] == filled_slot);
 
   a_commit_not_early :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> !head_timer[7]);
@@ -174,4 +176,7 @@ module fu_out_checker #(
 
 endmodule
 
-bind fu_out fu_out_checker #(.CANDIDATES(CANDIDATES)) u_checker (.*);
+bind fu_out fu_out_checker #(
+    .CANDIDATES          (CANDIDATES),
+    .BUFFER_ADDRESS_WIDTH(BUFFER_ADDRESS_WIDTH)
+) u_checker (.*);
