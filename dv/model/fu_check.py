@@ -15,7 +15,7 @@ from fu_log_check import (BIT, HEX16, LogChecker, LogReader, check, crash_text, 
 from fu_model import LINKS, FuModel, Sizes  # noqa: E402
 
 SIZE_KEYS = {"TRACKS": "tracks", "HADRONIC": "hadronic", "EM": "em", "MUONS": "muons",
-             "CANDIDATES": "candidates"}
+             "PAIR_UNITS": "pair_units", "LINK_LANES": "link_lanes", "CANDIDATES": "candidates"}
 
 GLOBAL_REPORT_LIMIT = 50
 

@@ -14,7 +14,6 @@ LATENCY                 = 296
 EVENT_SPACING           = 63
 LATCH_DELAY             = 3
 RECIPROCAL_SHIFT        = 11
-NEUTRAL_LIMIT           = 32
 EM_BASE                 = 20
 FORWARD_REFERENCE_LIMIT = 30
 TRACK_SUM_MAX           = 262143
@@ -641,11 +640,23 @@ class Sizes:
     hadronic: int = 20
     em: int = 15
     muons: int = 4
+    pair_units: int = 16
+    # Linker lanes change timing inside the slot, never a result
+    link_lanes: int = 20
     candidates: int = 32
+
+    @property
+    def neutral_limit(self):
+        """Kept neutrals, one per pair unit in each of the two PUPPI passes."""
+        return 2 * self.pair_units
 
     def capacity(self, link):
         return {"track": self.tracks, "hadronic": self.hadronic, "em": self.em,
                 "muon": self.muons, "vertex": 1}[link]
+
+
+# Limit of the full-size build, read by the unit scenario generators
+NEUTRAL_LIMIT = Sizes().neutral_limit
 
 
 @dataclass
@@ -735,9 +746,9 @@ def compute_event(event_id, mode, frames, config, sizes, bank=0, carried_flags=0
                                         pt=min(calibrated - track_sum, raw),
                                         eta=obj.eta, phi=obj.phi,
                                         overlap=obj.overlap, is_em=is_em))
-    if len(neutral_list) > NEUTRAL_LIMIT:
+    if len(neutral_list) > sizes.neutral_limit:
         flags |= 1 << FLAG_NEUTRAL_TRUNC
-        keep = set(n.position for n in sorted(neutral_list, key=neutral_rank_key)[:NEUTRAL_LIMIT])
+        keep = set(n.position for n in sorted(neutral_list, key=neutral_rank_key)[:sizes.neutral_limit])
         neutral_list = [n for n in neutral_list if n.position in keep]
     for number, neutral in enumerate(neutral_list):
         neutral.number = number

@@ -271,6 +271,72 @@ class EventTest(unittest.TestCase):
 
 
 # -----------------------------------------------------------------------------
+# Reduced size
+# -----------------------------------------------------------------------------
+
+def reduced_sizes():
+    return fm.Sizes(tracks=8, hadronic=6, em=4, muons=2, pair_units=2, link_lanes=3, candidates=8)
+
+
+class ReducedSizeTest(unittest.TestCase):
+
+    def test_neutral_limit_follows_pair_units(self):
+        self.assertEqual(fm.Sizes().neutral_limit, 32)
+        self.assertEqual(reduced_sizes().neutral_limit, 4)
+
+    def test_neutral_truncation(self):
+        hadronic = [cluster_word(50, 0, 0), cluster_word(90, 0, 0), cluster_word(90, 0, 0),
+                    cluster_word(70, 0, 0), cluster_word(300, 210, 0), cluster_word(20, 0, 0)]
+        em = [cluster_word(90, 0, 0), cluster_word(60, 0, 0), cluster_word(500, 210, 0), cluster_word(80, 0, 0)]
+        frames = {"hadronic": hadronic, "em": em, "vertex": [vertex_word(0, 1)]}
+        result = fm.compute_event(2, fm.BARREL, frames, barrel_config(), reduced_sizes())
+        self.assertTrue(result.flags & (1 << fm.FLAG_NEUTRAL_TRUNC))
+        self.assertEqual([n.position for n in result.neutrals], [1, 2, 6, 9])
+        self.assertEqual([n.number for n in result.neutrals], [0, 1, 2, 3])
+        self.assertEqual([n.pt for n in result.neutrals], [90, 90, 90, 80])
+        self.assertEqual([n.is_em for n in result.neutrals], [False, False, True, True])
+        full = fm.compute_event(2, fm.BARREL, frames, barrel_config(), fm.Sizes())
+        self.assertFalse(full.flags & (1 << fm.FLAG_NEUTRAL_TRUNC))
+        self.assertEqual(len(full.neutrals), 10)
+
+    def test_neutral_limit_boundary(self):
+        clusters = [cluster_word(40 + index, 0, 0) for index in range(5)]
+        at_limit = fm.compute_event(3, fm.BARREL, {"hadronic": clusters[:4], "vertex": [vertex_word(0, 1)]},
+                                    barrel_config(), reduced_sizes())
+        self.assertFalse(at_limit.flags & (1 << fm.FLAG_NEUTRAL_TRUNC))
+        self.assertEqual(len(at_limit.neutrals), 4)
+        over = fm.compute_event(3, fm.BARREL, {"hadronic": clusters, "vertex": [vertex_word(0, 1)]},
+                                barrel_config(), reduced_sizes())
+        self.assertTrue(over.flags & (1 << fm.FLAG_NEUTRAL_TRUNC))
+        self.assertEqual([n.position for n in over.neutrals], [1, 2, 3, 4])
+
+    def test_candidate_truncation(self):
+        config = barrel_config()
+        config.logistic = [255] * fm.LOGISTIC_ENTRIES
+        tracks = [track_word(100 * (index + 1), -150, -150) for index in range(8)]
+        clusters = [cluster_word(1000 + 4 * index, 150, 150) for index in range(5)]
+        frames = {"track": tracks, "hadronic": clusters, "vertex": [vertex_word(0, 1)]}
+        result = fm.compute_event(4, fm.BARREL, frames, config, reduced_sizes())
+        expected_flags = (1 << fm.FLAG_NEUTRAL_TRUNC) | (1 << fm.FLAG_CANDIDATE_TRUNC)
+        self.assertEqual(result.flags, expected_flags)
+        self.assertEqual(result.count, 8)
+        self.assertEqual([(c.key, c.index) for c in result.candidates],
+                         [(1012, 35), (1008, 34), (1004, 33), (1000, 32), (800, 7), (700, 6), (600, 5), (500, 4)])
+        words = result.output_words(0)
+        self.assertEqual(words[0], (1 << 63) | (expected_flags << 25) | (8 << 19) | 4)
+        full = fm.compute_event(4, fm.BARREL, frames, config, fm.Sizes())
+        self.assertEqual(full.flags, 0)
+        self.assertEqual(full.count, 13)
+
+    def test_checker_reads_reduced_sizes(self):
+        config = {"TRACKS": "8", "HADRONIC": "6", "EM": "4", "MUONS": "2", "PAIR_UNITS": "2",
+                  "LINK_LANES": "3", "CANDIDATES": "8"}
+        checker = fu_check.Checker([], config, 0)
+        self.assertEqual(checker.model.sizes, reduced_sizes())
+        self.assertEqual(checker.model.sizes.neutral_limit, 4)
+
+
+# -----------------------------------------------------------------------------
 # Cycle model
 # -----------------------------------------------------------------------------
 
