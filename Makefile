@@ -8,11 +8,15 @@ JOBS       ?= $(shell nproc)
 RTL_LIST   := rtl/fu.f
 INCLUDE    := rtl/include
 TOP        := fu_top
-REDUCED    := -GTRACKS=8 -GHADRONIC=6 -GEM=4 -GMUONS=2
 PNR_UNITS  ?= fu_csr fu_out fu_pv fu_esum fu_in fu_sort fu_link
 VTX_LIST   := rtl/fu_vtx.f
 VTX_TOP    := fu_vtx_top
 HALF_JOBS  := $(shell cores=$$(nproc); echo $$(( cores > 1 ? cores / 2 : 1 )))
+
+# Reduced build, from the name and value pairs of syn/reduced.mk
+include syn/reduced.mk
+name_value = $(if $(1),$(firstword $(1))=$(word 2,$(1)) $(call name_value,$(wordlist 3,$(words $(1)),$(1))))
+REDUCED    := $(addprefix -G,$(call name_value,$(FU_REDUCED_PARAMS)))
 
 .PHONY: all check check-correlator check-vtx clean
 .PHONY: lint lint-correlator lint-verilator lint-slang elab elab-correlator test test-correlator test-model

@@ -48,10 +48,14 @@ done
 [ -s "$netlist" ] || fail "netlist $netlist not found, run make pnr first"
 mapfile -t macro_models < <(grep -v -E '^\s*($|#|//)' dv/models/asap7/models.f)
 
-# Sizes of the laid-out build, as the layout configuration gives them
-read -r -a sizes < <(awk '$1 == "FU_PNR_PARAMS" {
-  for (i = 3; i < NF; i += 2) printf "%s=%s ", $i, $(i + 1) }' syn/orfs/config.mk)
-[ ${#sizes[@]} -eq 4 ] || fail "FU_PNR_PARAMS not found in syn/orfs/config.mk"
+# Sizes of the laid-out build, as the reduced build's definition gives them
+read -r -a sizes < <(awk '$1 == "FU_REDUCED_PARAMS" && $2 == ":=" && NF % 2 == 0 {
+  for (i = 3; i < NF; i += 2) printf "%s=%s ", $i, $(i + 1) }' syn/reduced.mk)
+[ ${#sizes[@]} -gt 0 ] || fail "FU_REDUCED_PARAMS not found or not in pairs in syn/reduced.mk"
+for size in "${sizes[@]}"; do
+  [[ "$size" =~ ^(TRACKS|HADRONIC|EM|MUONS|PAIR_UNITS|LINK_LANES|CANDIDATES)=[1-9][0-9]*$ ]] ||
+    fail "FU_REDUCED_PARAMS item $size is not a size parameter with a count"
+done
 config_id=0
 for size in "${sizes[@]}"; do
   case "${size%%=*}" in

@@ -5,12 +5,13 @@
 FU_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 # FU_PNR_UNIT names one unit to lay out alone at full size. Left empty, the
-# flow takes fu_top at the reduced size below.
+# flow takes fu_top at the reduced size of syn/reduced.mk.
 FU_PNR_UNIT ?=
 
+include $(FU_ROOT)/syn/reduced.mk
+
 ifeq ($(strip $(FU_PNR_UNIT)),)
-# Top-level parameters of the reduced build, as name and value pairs
-FU_PNR_PARAMS ?= TRACKS 8 HADRONIC 6 EM 4 MUONS 2
+FU_PNR_PARAMS ?= $(FU_REDUCED_PARAMS)
 FU_PNR_NAME   := fu_top
 FU_PNR_NICK   := fusilier_pf
 else
