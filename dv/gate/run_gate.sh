@@ -137,7 +137,8 @@ verilator "${arguments[@]}" >"$work/verilator.log" 2>&1 ||
 
 folder=$work/$test_name
 mkdir -p "$folder"
-python3 dv/tests/gen_cases.py "$test_name" "$folder/scenario.txt" || fail "scenario generation"
+FU_SIZES="${sizes[*]}" python3 dv/tests/gen_cases.py "$test_name" "$folder/scenario.txt" ||
+  fail "scenario generation"
 seed=$(awk '$1 == "SEED" { print $2; exit }' "$folder/scenario.txt")
 closes=$(awk '$1 == "CLOSES" { print $2; exit }' "$folder/scenario.txt")
 "$work/verilator/Vtb_gate" +scenario="$folder/scenario.txt" +log="$folder/sim.log" \

@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from fu_log_check import (BIT, HEX16, LogChecker, LogReader, check, crash_text, event_result,  # noqa: E402
                           parse_apb, parse_bit, parse_common)
-from fu_model import LINKS, FuModel, Sizes  # noqa: E402
+from fu_model import FLAG_NAMES, HEADER_FLAG_MASK, LINKS, FuModel, Sizes  # noqa: E402
 
 SIZE_KEYS = {"TRACKS": "tracks", "HADRONIC": "hadronic", "EM": "em", "MUONS": "muons",
              "PAIR_UNITS": "pair_units", "LINK_LANES": "link_lanes", "CANDIDATES": "candidates"}
@@ -283,11 +283,19 @@ def replay(handle):
 # Report
 # -----------------------------------------------------------------------------
 
+def reached(checker, bit):
+    """True when an emitted event carries the flag bit in the model's result."""
+    return any(record.fate == "emitted" and record.result is not None and record.result.flags >> bit & 1
+               for record in checker.model.events)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Check a Fusilier-PF simulation log against the model")
     parser.add_argument("log", help="simulation log, or - to read it from standard input")
     parser.add_argument("--expect-events", type=int, default=None,
                         help="number of event closes the test expects (0 allows a log without events)")
+    parser.add_argument("--reaches", nargs="+", default=[], choices=FLAG_NAMES[:HEADER_FLAG_MASK.bit_length()],
+                        metavar="FLAG", help="header flags that at least one emitted event must carry")
     parser.add_argument("--report", default=None)
     args = parser.parse_args(argv)
 
@@ -298,7 +306,8 @@ def main(argv=None):
                         % (args.expect_events, len(checker.model.events))]
         elif emitted == 0:
             return ["no event was emitted and compared"]
-        return []
+        return ["no emitted event carries %s, which the test must reach" % name
+                for name in args.reaches if not reached(checker, FLAG_NAMES.index(name))]
 
     return check(args.log, args.report, replay, closing_checks, GLOBAL_REPORT_LIMIT)
 

@@ -10,7 +10,8 @@ module tb_top;
   parameter int EM = 15;
   parameter int MUONS = 4;
   parameter int PAIR_UNITS = 16;
-  localparam int CANDIDATES = 32;
+  parameter int LINK_LANES = 20;
+  parameter int CANDIDATES = 32;
 
   localparam int unsigned WATCHDOG_MARGIN = 20000;
   localparam int unsigned SETTLE_CYCLES = 4;
@@ -53,6 +54,7 @@ module tb_top;
       .EM        (EM),
       .MUONS     (MUONS),
       .PAIR_UNITS(PAIR_UNITS),
+      .LINK_LANES(LINK_LANES),
       .CANDIDATES(CANDIDATES)
   ) dut (
       .clk            (clk),
@@ -242,11 +244,16 @@ module tb_top;
     end
 
     logger.open(log_path, $sformatf(
-                "TRACKS=%0d HADRONIC=%0d EM=%0d MUONS=%0d CANDIDATES=%0d test=%s seed=%0d events=%0d",
+                {
+                  "TRACKS=%0d HADRONIC=%0d EM=%0d MUONS=%0d PAIR_UNITS=%0d LINK_LANES=%0d CANDIDATES=%0d ",
+                  "test=%s seed=%0d events=%0d"
+                },
                 TRACKS,
                 HADRONIC,
                 EM,
                 MUONS,
+                PAIR_UNITS,
+                LINK_LANES,
                 CANDIDATES,
                 scenario.test_name,
                 scenario.seed,

@@ -7,8 +7,9 @@
 # Usage: gen_cases.py <test> <scenario file>, or gen_cases.py --list.
 # The test definition is dv/tests/cases/<test>.ini. Its recipe names one of
 # the builders below, and its seed fixes every random choice. FU_SIZES gives
-# the testbench's size parameters when they are not the full size, for
-# example "TRACKS=8 HADRONIC=6 EM=4 MUONS=2".
+# the testbench's size parameters when they are not the full size, as
+# NAME=value items (for example "TRACKS=12 CANDIDATES=16"). A recipe that
+# cannot apply at those sizes prints its reason and exits with SKIP_STATUS.
 
 import argparse
 import importlib
@@ -53,7 +54,9 @@ STICKY_ALL = 0x7FF
 # -----------------------------------------------------------------------------
 # Event sizes and timing
 # -----------------------------------------------------------------------------
-FULL_SIZES = {"TRACKS": 30, "HADRONIC": 20, "EM": 15, "MUONS": 4}
+FULL_SIZES = {"TRACKS": 30, "HADRONIC": 20, "EM": 15, "MUONS": 4, "PAIR_UNITS": 16, "LINK_LANES": 20,
+              "CANDIDATES": 32}
+SKIP_STATUS = 3
 
 
 def parameter_sizes(text):
@@ -62,9 +65,15 @@ def parameter_sizes(text):
     for item in text.split():
         name, _, value = item.partition("=")
         if name not in sizes or not value.isdigit() or int(value) < 1:
-            raise SystemExit(f"error: FU_SIZES item {item} is not one of TRACKS, HADRONIC, EM, MUONS with a count")
+            raise SystemExit(f"error: FU_SIZES item {item} is not one of {', '.join(FULL_SIZES)} with a count")
         sizes[name] = int(value)
     return sizes
+
+
+def skip_at_these_sizes(reason):
+    """Ends generation of a test that does not apply at the testbench's sizes."""
+    print(f"skip: {reason} at {' '.join(f'{key}={value}' for key, value in SIZES.items())}")
+    raise SystemExit(SKIP_STATUS)
 
 
 # Recipe modules import this file again under its own name, so every copy
@@ -74,6 +83,8 @@ TRACKS = SIZES["TRACKS"]
 HADRONIC = SIZES["HADRONIC"]
 EM = SIZES["EM"]
 MUONS = SIZES["MUONS"]
+KEPT_NEUTRALS = 2 * SIZES["PAIR_UNITS"]
+CANDIDATES = SIZES["CANDIDATES"]
 EVENT_INTERVAL = 63
 MODE_BARREL = 0
 LINKS = ("track", "hadronic", "em", "muon", "vertex")
@@ -512,15 +523,17 @@ def recipe_saturated(builder):
                 spot = content["track"][index * 7]
                 content["muon"].append(muon(spot["eta"] + 2, spot["phi"] - 1))
         elif kind == 2:
-            # 32 neutrals exactly, no tracks
+            # exactly the kept-neutral limit, no tracks
             points = grid_gaps()
-            content["hadronic"] = [cluster(rng.randint(9, 500), *points.pop()) for _ in range(HADRONIC)]
-            content["em"] = [cluster(rng.randint(9, 500), *points.pop()) for _ in range(12)]
+            hadronic = min(HADRONIC, KEPT_NEUTRALS)
+            content["hadronic"] = [cluster(rng.randint(9, 500), *points.pop()) for _ in range(hadronic)]
+            content["em"] = [cluster(rng.randint(9, 500), *points.pop()) for _ in range(KEPT_NEUTRALS - hadronic)]
         elif kind == 3:
-            # 33 neutrals, equal pT, so truncation falls on list position
+            # one neutral past the limit, equal pT, so truncation falls on list position
             points = grid_gaps()
-            content["hadronic"] = [cluster(120, *points.pop()) for _ in range(HADRONIC)]
-            content["em"] = [cluster(120, *points.pop()) for _ in range(13)]
+            hadronic = min(HADRONIC, KEPT_NEUTRALS + 1)
+            content["hadronic"] = [cluster(120, *points.pop()) for _ in range(hadronic)]
+            content["em"] = [cluster(120, *points.pop()) for _ in range(KEPT_NEUTRALS + 1 - hadronic)]
             content["track"] = grid_tracks(4, z0, [300] * 4)
         else:
             # every link over its capacity, two vertex words

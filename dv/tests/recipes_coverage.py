@@ -3,8 +3,8 @@
 # Directed tests for coverage gaps
 # =============================================================================
 
-from gen_cases import (ADDRESS_CONTROL, CONTROL_ENABLE, CONTROL_SWAP, EM, HADRONIC, MODE_BARREL, TRACKS, cluster,
-                       encode_event, primary_vertex, track)
+from gen_cases import (ADDRESS_CONTROL, CONTROL_ENABLE, CONTROL_SWAP, EM, HADRONIC, KEPT_NEUTRALS, MODE_BARREL,
+                       TRACKS, cluster, encode_event, primary_vertex, track)
 from recipes_modes import ADDRESS_STATUS, gain_address, logistic_address, read, register_values, write
 
 # -----------------------------------------------------------------------------
@@ -64,7 +64,7 @@ def recipe_puppi_reciprocal_sweep(builder):
     # The cone edge: 127^2 + 15^2 lies inside the 14-bit cone, 127^2 + 16^2 outside
     pairs = bucket_deltas() + [(127, 15), (127, 16), (127, 127)]
     rng.shuffle(pairs)
-    per_event = min(TRACKS, HADRONIC + EM - 5)
+    per_event = min(TRACKS, HADRONIC + EM - 5, KEPT_NEUTRALS)
     for first in range(0, len(pairs), per_event):
         z0 = rng.randint(-100, 100)
         content = {"vertex": primary_vertex(z0), "track": [], "hadronic": [], "em": [], "muon": []}

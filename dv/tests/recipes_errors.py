@@ -3,10 +3,10 @@
 # Error, contract, drop rule and reset test recipes
 # =============================================================================
 
-from gen_cases import (ADDRESS_CONTROL, ADDRESS_IRQ_ENABLE, CONTROL_ENABLE, EM, EVENT_INTERVAL, HADRONIC,
-                       MODE_BARREL, MUONS, OBJECT_LINKS, STICKY_ALL, TRACKS, Event, bank_writes, clamp, cluster,
-                       encode_event, grid_tracks, header_word, muon, object_word, primary_vertex, random_content,
-                       track, vertex_word)
+from gen_cases import (ADDRESS_CONTROL, ADDRESS_IRQ_ENABLE, CANDIDATES, CONTROL_ENABLE, EM, EVENT_INTERVAL,
+                       HADRONIC, KEPT_NEUTRALS, MODE_BARREL, MUONS, OBJECT_LINKS, STICKY_ALL, TRACKS, Event,
+                       bank_writes, clamp, cluster, encode_event, grid_tracks, header_word, muon, object_word,
+                       primary_vertex, random_content, skip_at_these_sizes, track, vertex_word)
 
 LATENCY = 296
 MODE_ENDCAP = 1
@@ -19,7 +19,7 @@ CAPACITY = {"track": TRACKS, "hadronic": HADRONIC, "em": EM, "muon": MUONS, "ver
 COUNT_POSITION = {"track": 0, "hadronic": 1, "em": 2, "muon": 3}
 RESERVED_LOW = {"track": 50, "hadronic": 37, "em": 36, "muon": 37, "vertex": 27}
 RESERVED_HIGH = 62
-MODERATE_COUNTS = (12, 8, 6, 2)
+MODERATE_COUNTS = tuple(min(count, capacity) for count, capacity in zip((12, 8, 6, 2), (TRACKS, HADRONIC, EM, MUONS)))
 
 
 # -----------------------------------------------------------------------------
@@ -81,7 +81,12 @@ NEUTRAL_SPOTS = [(-120 + 60 * (index % 5), -90 - 60 * (index // 5)) for index in
 
 def charged_count(count):
     """Candidates that charged_only places for count, fewer than count only in a reduced build."""
-    return min(count, TRACKS + min(HADRONIC + EM, len(NEUTRAL_SPOTS)))
+    return min(count, TRACKS + min(HADRONIC + EM, len(NEUTRAL_SPOTS), KEPT_NEUTRALS))
+
+
+def emitted_count(count):
+    """Candidates that an event of charged_only(count) emits."""
+    return min(charged_count(count), CANDIDATES)
 
 
 def charged_only(rng, count, z0=None):
@@ -409,6 +414,11 @@ def recipe_no_vertex(builder):
 
 def recipe_puppi_saturate(builder):
     """Unlinked references of pT at least 255 LSB within dR2 32 of a neutral."""
+    # A term is at most 255^2 * 2^15 >> 11 = 1,040,400, so a sum past
+    # 16,777,215 takes 17 references: tracks, or kept neutrals in forward mode.
+    if max(TRACKS, min(KEPT_NEUTRALS, 30) - 1) < 17:
+        skip_at_these_sizes("PUPPI_SATURATE needs 17 references of one neutral, more than the tracks or "
+                            "other kept neutrals of an event")
     rng = builder.rng
     for mode in builder.banks[0]["modes"]:
         mode["cluster_cut"] = 0
@@ -471,6 +481,7 @@ def recipe_cluster_sum_saturate(builder):
 # -----------------------------------------------------------------------------
 def hold_event(event, count, length, start=0):
     """Holds tready low for length cycles once the event's header is presented."""
+    count = min(count, CANDIDATES)
     first = LATENCY - count + (1 if count else 0) + start
     event.ready_low.append((first, length))
 
@@ -498,7 +509,7 @@ def recipe_sink_slack_edges(builder):
         bank["slack"] = slack
     pairs = [(32, 32), (5, 0), (0, 0), (32, 0), (1, 20)]
     for count_a, count_b in pairs:
-        count_a, count_b = charged_count(count_a), charged_count(count_b)
+        count_a, count_b = emitted_count(count_a), emitted_count(count_b)
         edge = 62 - count_b + slack
         for length in sorted({slack, slack + 1, edge, edge + 1}):
             if length == 0:
@@ -518,7 +529,7 @@ def recipe_sink_long_stalls(builder):
     for bank in builder.banks:
         bank["slack"] = slack
     for length in (64, 100, 130, 190, 63 + slack):
-        count = charged_count(rng.choice((0, 7, 32)))
+        count = emitted_count(rng.choice((0, 7, 32)))
         held = add(builder, charged_only(rng, count), 500)
         held.quiet = 300
         hold_event(held, count, length)

@@ -7,9 +7,11 @@
 # Usage: dv/tests/run_test.sh <test | suite> [build folder]
 # The build folder defaults to build/ at the repository root. FU_FILELIST
 # names another RTL file list (default rtl/fu.f). FU_SIZES sets the size
-# parameters of the testbench and its scenarios (for example "TRACKS=8
-# HADRONIC=6 EM=4 MUONS=2"), FU_TEST_LIST the suite's list (default
-# dv/tests/tests.list) and FU_JOBS the tests run at a time (default 1).
+# parameters of the testbench and its scenarios as NAME=value items (for
+# example "TRACKS=12 CANDIDATES=16"), FU_TEST_LIST the suite's list (default
+# dv/tests/tests.list) and FU_JOBS the tests run at a time (default 1). A test
+# whose recipe does not apply at the sizes is skipped with its reason, and a
+# skip is never counted as a pass.
 
 set -u -o pipefail
 
@@ -31,8 +33,9 @@ if ! [[ "$jobs" =~ ^[1-9][0-9]*$ ]]; then
   exit 2
 fi
 for size in "${sizes[@]}"; do
-  if ! [[ "$size" =~ ^(TRACKS|HADRONIC|EM|MUONS)=[1-9][0-9]*$ ]]; then
-    echo "error: FU_SIZES item $size is not one of TRACKS, HADRONIC, EM, MUONS with a count" >&2
+  if ! [[ "$size" =~ ^(TRACKS|HADRONIC|EM|MUONS|PAIR_UNITS|LINK_LANES|CANDIDATES)=[1-9][0-9]*$ ]]; then
+    echo "error: FU_SIZES item $size is not one of TRACKS, HADRONIC, EM, MUONS, PAIR_UNITS, LINK_LANES," \
+      "CANDIDATES with a count" >&2
     exit 2
   fi
 done
@@ -91,14 +94,25 @@ check_sizes() {
   done
 }
 
+# Exit status of a skipped test, the generator's SKIP_STATUS
+SKIP_STATUS=3
+
 run_one() {
-  local name=$1 folder="$build/tests/$1" seed closes
+  local name=$1 folder="$build/tests/$1" seed closes status reaches
   rm -rf "$folder"
   mkdir -p "$folder"
-  if ! python3 dv/tests/gen_cases.py "$name" "$folder/scenario.txt"; then
+  python3 dv/tests/gen_cases.py "$name" "$folder/scenario.txt" > "$folder/generate.out" 2>&1
+  status=$?
+  if [ $status -eq $SKIP_STATUS ] && grep -q '^skip: ' "$folder/generate.out"; then
+    echo "SKIP $name: $(sed -n 's/^skip: //p' "$folder/generate.out" | head -n 1)"
+    return $SKIP_STATUS
+  fi
+  if [ $status -ne 0 ]; then
+    cat "$folder/generate.out" >&2
     echo "FAIL $name: scenario generation" >&2
     return 1
   fi
+  reaches=$(awk -F '[ \t]*=[ \t]*' '$1 == "reaches" { print $2; exit }' "dv/tests/cases/$name.ini")
   seed=$(awk '$1 == "SEED" { print $2; exit }' "$folder/scenario.txt")
   closes=$(awk '$1 == "CLOSES" { print $2; exit }' "$folder/scenario.txt")
   if ! "$simulator" +scenario="$folder/scenario.txt" +log="$folder/sim.log" \
@@ -115,7 +129,8 @@ run_one() {
     echo "FAIL $name: dv/model/fu_check.py not found, log not checked" >&2
     return 1
   fi
-  if ! python3 dv/model/fu_check.py "$folder/sim.log" --expect-events "${closes:?}" > "$folder/check.out" 2>&1; then
+  if ! python3 dv/model/fu_check.py "$folder/sim.log" --expect-events "${closes:?}" \
+      ${reaches:+--reaches $reaches} > "$folder/check.out" 2>&1; then
     tail -n 20 "$folder/check.out" >&2
     echo "FAIL $name: check" >&2
     return 1
@@ -137,7 +152,7 @@ run_recorded() {
 }
 
 run_suite() {
-  local name extra running=0 failed=0 total=0
+  local name extra status running=0 failed=0 skipped=0 total=0
   local -a names=()
   if [ ! -f "$test_list" ]; then
     echo "error: test list $test_list not found" >&2
@@ -171,9 +186,14 @@ run_suite() {
   wait
   for name in "${names[@]}"; do
     total=$((total + 1))
-    [ "$(cat "$build/tests/$name.status" 2>/dev/null)" = 0 ] || failed=$((failed + 1))
+    status=$(cat "$build/tests/$name.status" 2>/dev/null)
+    if [ "$status" = $SKIP_STATUS ]; then
+      skipped=$((skipped + 1))
+    elif [ "$status" != 0 ]; then
+      failed=$((failed + 1))
+    fi
   done
-  echo "suite: $((total - failed)) passed, $failed failed"
+  echo "suite: $((total - failed - skipped)) passed, $failed failed, $skipped skipped"
   [ $failed -eq 0 ]
 }
 
