@@ -55,18 +55,40 @@ apb_pslverr        out       1      APB error
 irq                out       1      Interrupt, level, active high
 ================== ========= ====== ==================================================
 
-The sizes are parameters of ``fu_top``. The full-size values below are the product. Smaller values give the reduced build that is placed and routed, with the same schedule and latency.
+Build parameters
+----------------
 
-============ ======= ================================
-Parameter    Default Meaning
-============ ======= ================================
-TRACKS       30      Track capacity per event
-HADRONIC     20      Hadronic cluster capacity
-EM           15      EM cluster capacity
-MUONS        4       Muon capacity
-PAIR_UNITS   16      PUPPI pair units
-CANDIDATES   32      Output candidates per event
-============ ======= ================================
+The sizes of ``fu_top`` are Verilog parameters. The defaults are the product. Smaller values give a reduced build with the same ports, registers, word formats and schedule. The reduced build that is placed and routed takes its values from ``syn/reduced.mk``. The parameters, their defaults and their ranges are listed below.
+
+============ ======= ======== ==========================================
+Parameter    Default Range    Meaning
+============ ======= ======== ==========================================
+TRACKS       30      1 to 30  Track capacity per event
+HADRONIC     20      1 to 20  Hadronic cluster capacity
+EM           15      1 to 15  EM cluster capacity
+MUONS        4       1 to 4   Muon capacity
+PAIR_UNITS   16      1 to 16  PUPPI pair units
+LINK_LANES   20      1 to 20  dR2 lanes of the linker
+CANDIDATES   32      1 to 32  Output candidates per event
+============ ======= ======== ==========================================
+
+Values above the defaults are not supported. Within the ranges, a set is legal when every unit can serve it at the fixed schedule, and the microarchitecture document gives each unit's condition. An illegal set fails at elaboration, because the unit that cannot serve it instantiates a module that does not exist, named for the problem (for example ``fu_link_error_passes_exceed_schedule``), so lint, simulation and synthesis all stop on it.
+
+LINK_LANES changes no output bit and no cycle at the ports. The other parameters set the limits below, which the rest of this document uses by name. The limits that do not name a parameter are the same at every legal size.
+
+============================== ================== =========
+Limit                          Value              Full size
+============================== ================== =========
+Kept-neutral limit             2 x PAIR_UNITS     32
+Forward reference limit        30                 30
+First EM cluster number        20                 20
+First neutral candidate index  32                 32
+Candidates emitted per event   CANDIDATES         32
+Latency L                      296 cycles         296
+Event spacing                  63 cycles          63
+============================== ================== =========
+
+The kept-neutral limit is two neutrals per pair unit, one in each of the two PUPPI passes. At the reduced size both neutral truncation (section 4.6) and candidate truncation (section 4.9) occur in ordinary events.
 
 Link framing
 ============
@@ -203,7 +225,7 @@ The cluster emits a neutral when calibrated > track_sum + resolution. The neutra
 Neutral list and truncation
 ---------------------------
 
-Neutrals are listed in cluster index order, so list position p runs from 0 to at most 34. The rank of a neutral orders owned neutrals above overlap neutrals, then higher pT above lower, then lower list position above higher. When the list holds more than 32 neutrals, the lowest-ranked neutrals beyond 32 are discarded and the event flags NEUTRAL_TRUNC. The kept neutrals are renumbered in list order as n = 0, 1, and so on. Neutral n has candidate index 32 + n.
+Neutrals are listed in cluster index order, so list position p runs from 0 to at most HADRONIC + EM - 1 (34 at the full size). The rank of a neutral orders owned neutrals above overlap neutrals, then higher pT above lower, then lower list position above higher. When the list holds more neutrals than the kept-neutral limit of 2 x PAIR_UNITS (section 2.1), the lowest-ranked neutrals beyond the limit are discarded and the event flags NEUTRAL_TRUNC. The kept neutrals are renumbered in list order as n = 0, 1, and so on. Neutral n has candidate index 32 + n.
 
 Vertex association
 ------------------
@@ -241,7 +263,7 @@ The weight is entry mode * 256 + index of the LOGISTIC table of the event's bank
 Output candidates
 -----------------
 
-The candidates of an event are the primary, owned charged candidates, with weight 255 and their track pT as key, and the kept, owned neutrals whose weighted pT is at least WEIGHTED_PT_MIN, with their weighted pT as key. Overlap objects are never emitted. The candidates are sorted by key, descending, and equal keys go to the lower candidate index. The first 32 are emitted. When there are more than 32, the event flags CANDIDATE_TRUNC.
+The candidates of an event are the primary, owned charged candidates, with weight 255 and their track pT as key, and the kept, owned neutrals whose weighted pT is at least WEIGHTED_PT_MIN, with their weighted pT as key. Overlap objects are never emitted. The candidates are sorted by key, descending, and equal keys go to the lower candidate index. The first CANDIDATES (32 at the full size) are emitted. When there are more, the event flags CANDIDATE_TRUNC.
 
 Output link
 ===========
@@ -257,7 +279,7 @@ Bits   Field       Meaning
 63     header      Always 1
 41:34  drops       Events dropped at the output since the previous header, saturating at 255
 33:25  flags       Event error flags (section 9)
-24:19  count       Candidate words that follow, 0 to 32
+24:19  count       Candidate words that follow, 0 to CANDIDATES
 18     bank        Configuration bank of the event
 17:16  mode        Event mode
 15:0   event_id    Event ID
@@ -272,7 +294,7 @@ Bits 62:53 are zero. The pT field holds the emitted key, which is the track pT o
 Bits   Field       Meaning
 ====== =========== ==================================================
 63     header      Always 0
-52:47  index       Candidate index, 0 to 29 for tracks, 32 to 63 for neutrals
+52:47  index       Candidate index, 0 to TRACKS - 1 for tracks, 32 + n for neutral n
 46:44  type        0 charged hadron, 1 electron, 2 muon, 3 photon, 4 neutral hadron
 43:36  weight      PUPPI weight, 255 for charged candidates
 35:26  phi         Region-local phi

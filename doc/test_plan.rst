@@ -179,30 +179,49 @@ The tests below were added for gaps that the coverage run found. They are listed
 Reduced build
 -------------
 
-``make test-reduced`` builds the testbench once at the sizes of the reduced build that the layout and gate-level runs use, and runs every test of ``dv/tests/tests.list`` against the same model. PAIR_UNITS and CANDIDATES keep their full-size values. The other sizes below come from the REDUCED setting of the Makefile.
+``make test-reduced`` builds the testbench once at the sizes of the reduced build and runs every test of ``dv/tests/tests.list`` against the model at the same sizes. The sizes are the name and value pairs of ``syn/reduced.mk``, which the Makefile's REDUCED setting, the layout configuration and the gate-level run all read, so no other file spells them. All seven parameters of the interface datasheet's build parameters section are set, PAIR_UNITS, LINK_LANES and CANDIDATES included.
 
-============ =======
-Parameter    Value
-============ =======
-TRACKS       8
-HADRONIC     6
-EM           4
-MUONS        2
-============ =======
+``dv/tests/run_test.sh`` passes the sizes in FU_SIZES to the Verilator build and to ``gen_cases.py``, so every scenario is generated for the reduced capacities. A test fails when its log reports other sizes. The checker takes the sizes from the log, so every output word, APB read and irq level is compared bit-exact with the model at the reduced size, with its kept-neutral limit of 2 x PAIR_UNITS and its CANDIDATES. The tests run JOBS at a time, and ``make test`` and ``make check`` include the target.
 
-``dv/tests/run_test.sh`` passes the sizes in FU_SIZES to the Verilator build and to ``gen_cases.py``, so every scenario is generated for the reduced capacities. A test fails when its log reports other sizes. The checker takes the sizes from the log, so every output word, APB read and irq level is compared bit-exact with the model at the reduced size. The tests run JOBS at a time, and ``make test`` and ``make check`` include the target.
+The recipes adapt to the sizes. An event that is meant to carry a given number of candidates gets no more than the build keeps and emits, and its stalls and drop edges are timed from that count. The background occupancy of the capacity, range and sticky tests is capped at each link's capacity, so CAPACITY comes only from the link under test. The saturated test places exactly the kept-neutral limit of neutrals and one past it, and the reciprocal sweep places no more pairs in an event than the kept-neutral limit. At the full size these rules leave every scenario unchanged, which was checked by comparing the scenario files of all 63 tests before and after.
 
-All of the tests generate and apply at the reduced size. Recipes that place a given number of candidates cap it at what the reduced build holds, and time their stalls and drop edges from the capped count. The register header test builds its program with the sizes under test, so it expects their CONFIG_ID. An event of the reduced build holds at most 10 clusters and 18 candidates. Neutral truncation, candidate truncation and the forward reference limit are therefore out of reach, and NEUTRAL_TRUNC and CANDIDATE_TRUNC never rise in this run. The tests aimed at them still run, with their links filled to the reduced capacity or past it.
+Truncation
+~~~~~~~~~~
 
-The results below were measured by ``make test-reduced JOBS=2`` from an empty build folder, on 8 cores shared with other builds at a load average of 23 to 27. The target has not been timed at JOBS=4.
+A test definition can name header flags that the test must reach (key ``reaches``). The checker then fails the test unless at least one emitted event carries each named flag in the model's result. Every emitted event is also compared with the design, so the design raised the flag in that event too. The tests below name flags, and the names hold at both sizes. At the reduced size a full event has more clusters than the kept-neutral limit and more candidates than CANDIDATES, so most tests also meet both truncations without naming them.
 
-============================= ==========================
-Figure                        Result
-============================= ==========================
-Tests passed                  63 of 63
-Wall time, build included     286 s
-Testbench build               137 s
-============================= ==========================
+=================== ==============================
+Test                Flags it must reach
+=================== ==============================
+saturated           NEUTRAL_TRUNC, CANDIDATE_TRUNC
+sticky_rise_cycles  NEUTRAL_TRUNC, CANDIDATE_TRUNC
+forward_full        NEUTRAL_TRUNC
+equal_pt_ties       CANDIDATE_TRUNC
+=================== ==============================
+
+Exclusions
+~~~~~~~~~~
+
+A recipe that cannot apply at the sizes under test stops the generator with its reason. The suite then prints SKIP with the test name and the reason, and counts the test as skipped, never as passed. The single test of a run that is skipped ends ``run_test.sh`` with status 3. The table below lists the tests that are skipped or apply only in part at the reduced size.
+
+.. list-table:: Reduced-size exclusions
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Test
+     - Status
+     - Reason
+   * - puppi_saturate
+     - Skipped
+     - One PUPPI term is at most 255^2 x 32,768 >> 11 = 1,040,400, so a sum past 16,777,215 needs 17 references of one neutral. The reduced build keeps fewer tracks than that, and in forward mode a neutral has at most 2 x PAIR_UNITS - 1 other kept neutrals as references. PUPPI_SATURATE cannot rise.
+   * - sticky_rise_cycles
+     - Runs, one probe unreached
+     - The PUPPI_SATURATE probe places 17 references, of which only TRACKS are kept, so the bit does not rise and the probe checks only that irq stays low. The other probes apply.
+   * - forward_full
+     - Runs, one limit unreached
+     - The forward reference limit of 30 lies above the kept-neutral limit, so no kept neutral is ever excluded from the references. Neutral truncation is reached.
+
+The throughput, accuracy and coverage runs are at the full size only.
 
 Gate-level run
 --------------
