@@ -655,10 +655,6 @@ class Sizes:
                 "muon": self.muons, "vertex": 1}[link]
 
 
-# Limit of the full-size build, read by the unit scenario generators
-NEUTRAL_LIMIT = Sizes().neutral_limit
-
-
 @dataclass
 class EventResult:
     event_id: int
