@@ -63,11 +63,11 @@ The sizes of ``fu_top`` are Verilog parameters. The defaults are the product. Sm
 ============ ======= ======== ==========================================
 Parameter    Default Range    Meaning
 ============ ======= ======== ==========================================
-TRACKS       30      1 to 30  Track capacity per event
+TRACKS       30      2 to 30  Track capacity per event
 HADRONIC     20      1 to 20  Hadronic cluster capacity
 EM           15      1 to 15  EM cluster capacity
 MUONS        4       1 to 4   Muon capacity
-PAIR_UNITS   16      1 to 16  PUPPI pair units
+PAIR_UNITS   16      2 to 16  PUPPI pair units
 LINK_LANES   20      1 to 20  dR2 lanes of the linker
 CANDIDATES   32      1 to 32  Output candidates per event
 ============ ======= ======== ==========================================
