@@ -10,6 +10,7 @@ import math
 import os
 import sys
 import tempfile
+import types
 import unittest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -327,6 +328,18 @@ class ReducedSizeTest(unittest.TestCase):
         full = fm.compute_event(4, fm.BARREL, frames, config, fm.Sizes())
         self.assertEqual(full.flags, 0)
         self.assertEqual(full.count, 13)
+
+    def test_reaches_needs_an_emitted_event_with_the_flag(self):
+        bench = Bench()
+        bench.write(fm.CONTROL, 1)
+        bench.step_to(bench.cycle + 3)
+        bench.empty_event(9, fm.RESERVED)
+        holder = types.SimpleNamespace(model=bench.model)
+        self.assertFalse(fu_check.reached(holder, fm.FLAG_MODE))
+        bench.step_to(bench.cycle + fm.LATENCY + 10, tready=1)
+        self.assertEqual(bench.model.events[0].fate, "emitted")
+        self.assertTrue(fu_check.reached(holder, fm.FLAG_MODE))
+        self.assertFalse(fu_check.reached(holder, fm.FLAG_NEUTRAL_TRUNC))
 
     def test_checker_reads_reduced_sizes(self):
         config = {"TRACKS": "8", "HADRONIC": "6", "EM": "4", "MUONS": "2", "PAIR_UNITS": "2",
