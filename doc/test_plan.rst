@@ -183,7 +183,7 @@ Reduced build
 
 ``dv/tests/run_test.sh`` passes the sizes in FU_SIZES to the Verilator build and to ``gen_cases.py``, so every scenario is generated for the reduced capacities. A test fails when its log reports other sizes. The checker takes the sizes from the log, so every output word, APB read and irq level is compared bit-exact with the model at the reduced size, with its kept-neutral limit of 2 x PAIR_UNITS and its CANDIDATES. The tests run JOBS at a time, and ``make test`` and ``make check`` include the target.
 
-The recipes adapt to the sizes. An event that is meant to carry a given number of candidates gets no more than the build keeps and emits, and its stalls and drop edges are timed from that count. The background occupancy of the capacity, range and sticky tests is capped at each link's capacity, so CAPACITY comes only from the link under test. The saturated test places exactly the kept-neutral limit of neutrals and one past it, and the reciprocal sweep places no more pairs in an event than the kept-neutral limit. At the full size these rules leave every scenario unchanged, which was checked by comparing the scenario files of all 63 tests before and after.
+The recipes adapt to the sizes. An event that is meant to carry a given number of candidates gets no more than the build keeps and emits, and its stalls and drop edges are timed from that count. The background occupancy of the capacity, range and sticky tests is capped at each link's capacity, so CAPACITY comes only from the link under test. The saturated test places exactly the kept-neutral limit of neutrals and one past it, and the reciprocal sweep places no more pairs in an event than the kept-neutral limit. At the full size none of these caps takes effect.
 
 Truncation
 ~~~~~~~~~~
