@@ -223,6 +223,20 @@ A recipe that cannot apply at the sizes under test stops the generator with its 
 
 The throughput, accuracy and coverage runs are at the full size only.
 
+The results below were measured by ``make test-reduced JOBS=2`` from an empty build folder, on 8 cores shared with other builds at a load average of about 20.
+
+============================= ==========================
+Figure                        Result
+============================= ==========================
+Tests passed                  54 of 63
+Tests failed                  8
+Tests skipped                 1 (puppi_saturate)
+Wall time, build included     235 s
+Testbench build               108 s
+============================= ==========================
+
+The 8 failing tests (random_mix, sink_slack_edges, sink_slack_edges_0, sink_slack_edges_63, sink_long_stalls, sink_stall_mix, sink_stall_forever and sticky_rise_cycles) stop at the fu_out checker assertion ``a_write_into_own_slot``, which reads the output slot from a fixed slice of the buffer address. They are known issues. With that assertion left out of a diagnostic build, all 8 match the model in every event.
+
 Gate-level run
 --------------
 
