@@ -520,7 +520,7 @@ def recipe_saturated(builder):
                 pt = rng.randint(3000, 8000) if index >= EM - 3 else rng.randint(20, 300)
                 content["em"].append(cluster(pt, *points.pop()))
             for index in range(MUONS):
-                spot = content["track"][index * 7]
+                spot = content["track"][index * 7 % TRACKS]
                 content["muon"].append(muon(spot["eta"] + 2, spot["phi"] - 1))
         elif kind == 2:
             # exactly the kept-neutral limit, no tracks

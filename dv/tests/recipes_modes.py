@@ -283,8 +283,8 @@ def recipe_mode3_header_only(builder):
             # over capacity and out of range words on every link
             content = random_content(rng, (TRACKS + 2, HADRONIC + 1, EM + 1, MUONS + 1))
             content["vertex"].append(random_vertex(rng))
-            content["track"][3]["reserved"] = 1 << 55
-            content["em"][2]["raw_eta"] = -512
+            content["track"][min(3, TRACKS + 1)]["reserved"] = 1 << 55
+            content["em"][min(2, EM)]["raw_eta"] = -512
         elif kind == 2:
             content = {"vertex": []}
         else:

@@ -146,7 +146,7 @@ def recipe_sticky_rise_cycles(builder):
 
     # RANGE: reserved bit, outside the span, vertex reserved bit
     content = random_content(rng, MODERATE_COUNTS)
-    spoil(rng, "em", content["em"][1])
+    spoil(rng, "em", content["em"][min(1, len(content["em"]) - 1)])
     probe_event(builder, content, 1)
     content = random_content(rng, MODERATE_COUNTS)
     content["hadronic"][0]["eta"] = 300
