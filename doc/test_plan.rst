@@ -188,7 +188,7 @@ The recipes adapt to the sizes. An event that is meant to carry a given number o
 Truncation
 ~~~~~~~~~~
 
-A test definition can name header flags that the test must reach (key ``reaches``). The checker then fails the test unless at least one emitted event carries each named flag in the model's result. Every emitted event is also compared with the design, so the design raised the flag in that event too. The tests below name flags, and the names hold at both sizes. At the reduced size a full event has more clusters than the kept-neutral limit and more candidates than CANDIDATES, so most tests also meet both truncations without naming them.
+A test definition can name header flags that the test must reach (key ``reaches``). The checker then fails the test unless at least one emitted event carries each named flag in the model's result. Every emitted event is also compared with the design, so the design raised the flag in that event too. The tests below name flags. The names hold at the full and the reduced size, and a run at other sizes can miss them. At the reduced size a full event has more clusters than the kept-neutral limit and more candidates than CANDIDATES, so most tests also meet both truncations without naming them.
 
 =================== ==============================
 Test                Flags it must reach
