@@ -476,12 +476,12 @@ Bit Name              Edge that ends  Cause cycle
 5   NO_VERTEX         C + 45          C of the accepted event
 6   NEUTRAL_TRUNC     C + 120         C of the accepted event
 7   CANDIDATE_TRUNC   C + 244         C of the accepted event
-8   PUPPI_SATURATE    C + 221         C of the accepted event
+8   PUPPI_SATURATE    C + 205 + P     C of the accepted event, with P = PAIR_UNITS (C + 221 at the full size)
 9   OUTPUT_DROP       D + 1           D of the dropped event
 10  OUTPUT_STALL      H + 1           H of the held event
 === ================= =============== ==========================================================================
 
-CAPACITY, RANGE and FRAMING rise for every word that causes them, whether or not its event is accepted, and also while the enable bit is clear. An object word outside any frame raises nothing. The span check of a word in cycle W uses the bank that is active in cycle W + 2, which for a word of an accepted event is the bank of that event. The event errors rise at the cycle in which the unit that finds them handles the event, at the offsets above for every size parameter except PAIR_UNITS below 16, which brings PUPPI_SATURATE earlier. They rise for every accepted event whose header carries the flag, including an event later dropped at the output. A reset clears every sticky bit and cancels every rise still to come.
+CAPACITY, RANGE and FRAMING rise for every word that causes them, whether or not its event is accepted, and also while the enable bit is clear. An object word outside any frame raises nothing. The span check of a word in cycle W uses the bank that is active in cycle W + 2, which for a word of an accepted event is the bank of that event. The event errors rise at the cycle in which the unit that finds them handles the event, at the offsets above at every legal size. PUPPI_SATURATE rises with the last neutral weight, whose cycle follows PAIR_UNITS. They rise for every accepted event whose header carries the flag, including an event later dropped at the output. A reset clears every sticky bit and cancels every rise still to come.
 
 The counters advance at the edges listed below. EVENT_COUNT and DROP_COUNT advance at the retire edge of section 7.
 

@@ -72,9 +72,11 @@ STICKY_DELAY_OUTPUT  = 1
 STICKY_DELAY_EVENT   = {
     FLAG_NO_VERTEX:       45,
     FLAG_NEUTRAL_TRUNC:   120,
-    FLAG_PUPPI_SATURATE:  221,
     FLAG_CANDIDATE_TRUNC: 244,
 }
+
+# PUPPI_SATURATE rises with the last neutral weight, at this plus PAIR_UNITS
+STICKY_DELAY_PUPPI   = 205
 
 LOG2_TABLE = (
     0, 1, 3, 4, 6, 7, 8, 10, 11, 12, 13, 15, 16, 17, 18, 19,
@@ -649,6 +651,12 @@ class Sizes:
     def neutral_limit(self):
         """Kept neutrals, one per pair unit in each of the two PUPPI passes."""
         return 2 * self.pair_units
+
+    def event_sticky_delays(self):
+        """Close-to-rise delay of each event error at this build."""
+        delays = dict(STICKY_DELAY_EVENT)
+        delays[FLAG_PUPPI_SATURATE] = STICKY_DELAY_PUPPI + self.pair_units
+        return delays
 
     def capacity(self, link):
         return {"track": self.tracks, "hadronic": self.hadronic, "em": self.em,
@@ -1314,7 +1322,7 @@ class FuModel:
                 self.queue.append(record)
                 if (record.result.flags >> FLAG_MODE) & 1:
                     self.set_sticky(FLAG_MODE, record.close + STICKY_DELAY_CLOSE)
-                for bit, delay in STICKY_DELAY_EVENT.items():
+                for bit, delay in self.sizes.event_sticky_delays().items():
                     if (record.result.flags >> bit) & 1:
                         self.set_sticky(bit, record.close + delay)
             if self.swap_pending:

@@ -285,6 +285,11 @@ class ReducedSizeTest(unittest.TestCase):
         self.assertEqual(fm.Sizes().neutral_limit, 32)
         self.assertEqual(reduced_sizes().neutral_limit, 4)
 
+    def test_puppi_saturate_rise_follows_pair_units(self):
+        self.assertEqual(fm.Sizes().event_sticky_delays()[fm.FLAG_PUPPI_SATURATE], 221)
+        self.assertEqual(fm.Sizes(pair_units=9).event_sticky_delays()[fm.FLAG_PUPPI_SATURATE], 214)
+        self.assertEqual(reduced_sizes().event_sticky_delays()[fm.FLAG_NEUTRAL_TRUNC], 120)
+
     def test_neutral_truncation(self):
         hadronic = [cluster_word(50, 0, 0), cluster_word(90, 0, 0), cluster_word(90, 0, 0),
                     cluster_word(70, 0, 0), cluster_word(300, 210, 0), cluster_word(20, 0, 0)]
