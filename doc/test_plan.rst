@@ -221,7 +221,7 @@ A recipe that cannot apply at the sizes under test stops the generator with its 
      - Runs, one limit unreached
      - The forward reference limit of 30 lies above the kept-neutral limit, so no kept neutral is ever excluded from the references. Neutral truncation is reached.
 
-The throughput, accuracy and coverage runs are at the full size only.
+Because PUPPI_SATURATE cannot rise at the reduced size, neither make target checks its rise edge at a PAIR_UNITS below 16, which the interface datasheet gives as C + 205 + PAIR_UNITS. The suite's puppi_saturate and sticky_rise_cycles tests pass at that edge with ``FU_SIZES="PAIR_UNITS=9" bash dv/tests/run_test.sh <test>``, which is not part of CI. The throughput, accuracy and coverage runs are at the full size only.
 
 The results below were measured by ``make test-reduced JOBS=2`` from an empty build folder, on 8 cores shared with other builds at a load average of about 20.
 
