@@ -14,7 +14,6 @@ LATENCY                 = 296
 EVENT_SPACING           = 63
 LATCH_DELAY             = 3
 RECIPROCAL_SHIFT        = 11
-NEUTRAL_LIMIT           = 32
 EM_BASE                 = 20
 FORWARD_REFERENCE_LIMIT = 30
 TRACK_SUM_MAX           = 262143
@@ -73,9 +72,11 @@ STICKY_DELAY_OUTPUT  = 1
 STICKY_DELAY_EVENT   = {
     FLAG_NO_VERTEX:       45,
     FLAG_NEUTRAL_TRUNC:   120,
-    FLAG_PUPPI_SATURATE:  221,
     FLAG_CANDIDATE_TRUNC: 244,
 }
+
+# PUPPI_SATURATE rises with the last neutral weight, at this plus PAIR_UNITS
+STICKY_DELAY_PUPPI   = 205
 
 LOG2_TABLE = (
     0, 1, 3, 4, 6, 7, 8, 10, 11, 12, 13, 15, 16, 17, 18, 19,
@@ -641,7 +642,21 @@ class Sizes:
     hadronic: int = 20
     em: int = 15
     muons: int = 4
+    pair_units: int = 16
+    # Linker lanes change timing inside the slot, never a result
+    link_lanes: int = 20
     candidates: int = 32
+
+    @property
+    def neutral_limit(self):
+        """Kept neutrals, one per pair unit in each of the two PUPPI passes."""
+        return 2 * self.pair_units
+
+    def event_sticky_delays(self):
+        """Close-to-rise delay of each event error at this build."""
+        delays = dict(STICKY_DELAY_EVENT)
+        delays[FLAG_PUPPI_SATURATE] = STICKY_DELAY_PUPPI + self.pair_units
+        return delays
 
     def capacity(self, link):
         return {"track": self.tracks, "hadronic": self.hadronic, "em": self.em,
@@ -735,9 +750,9 @@ def compute_event(event_id, mode, frames, config, sizes, bank=0, carried_flags=0
                                         pt=min(calibrated - track_sum, raw),
                                         eta=obj.eta, phi=obj.phi,
                                         overlap=obj.overlap, is_em=is_em))
-    if len(neutral_list) > NEUTRAL_LIMIT:
+    if len(neutral_list) > sizes.neutral_limit:
         flags |= 1 << FLAG_NEUTRAL_TRUNC
-        keep = set(n.position for n in sorted(neutral_list, key=neutral_rank_key)[:NEUTRAL_LIMIT])
+        keep = set(n.position for n in sorted(neutral_list, key=neutral_rank_key)[:sizes.neutral_limit])
         neutral_list = [n for n in neutral_list if n.position in keep]
     for number, neutral in enumerate(neutral_list):
         neutral.number = number
@@ -1307,7 +1322,7 @@ class FuModel:
                 self.queue.append(record)
                 if (record.result.flags >> FLAG_MODE) & 1:
                     self.set_sticky(FLAG_MODE, record.close + STICKY_DELAY_CLOSE)
-                for bit, delay in STICKY_DELAY_EVENT.items():
+                for bit, delay in self.sizes.event_sticky_delays().items():
                     if (record.result.flags >> bit) & 1:
                         self.set_sticky(bit, record.close + delay)
             if self.swap_pending:
