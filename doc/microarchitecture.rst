@@ -29,7 +29,7 @@ Every event carries a descriptor from fu_in to fu_out. Its layout is in ``rtl/in
 Schedule
 ========
 
-T0 is the cycle in which fu_in raises ``in_close``. It is CLOSE_OFFSET = 4 cycles after C, the cycle of the event's last input word. All offsets below are in cycles after T0 and are set once in ``rtl/include/fu_schedule.vh``.
+T0 is the cycle in which fu_in raises ``in_close``. It is CLOSE_OFFSET = 4 cycles after C, the cycle of the event's last input word. All offsets below are in cycles after T0 and are set once in ``rtl/include/fu_schedule.vh``. They are the same at every legal parameter set, except the pass starts of fu_link and ``puppi_done``, which follow LINK_LANES and PAIR_UNITS. The offset of ``puppi_done`` is the constant function ``puppi_done_offset`` of that file, 217 at the full size and 203 at the reduced size.
 
 ============================ ========== =================================================
 Strobe or window             Offset     Meaning
@@ -44,7 +44,7 @@ pv_done                      72         Reference count valid
 esum_done                    116        Neutral list complete, keep and reference masks valid
 puppi_start                  172        First neutral key of block 0
 second key block             202        First neutral key of block 1
-puppi_done                   217        Last neutral key, final descriptor
+puppi_done                   201 + P    Last neutral key, final descriptor, P = PAIR_UNITS
 sort_start                   240        First sorted index, then one per cycle
 last output word             292        Last word on the output port, C + 296
 ============================ ========== =================================================
