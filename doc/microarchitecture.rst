@@ -81,12 +81,12 @@ From ``pv_start`` on, fu_pv presents one charged key per cycle for TRACKS cycles
 PUPPI
 -----
 
-fu_puppi reads the neutral list through two read ports of two copies of it, ``puppi_neutral_read_*`` for loading pair units and ``puppi_forward_read_*`` for forward references, and the reference list, and the logistic table of fu_csr through ``puppi_logistic_read_*``. It presents one neutral key per cycle in two blocks of 16, ``puppi_key_strobe`` marking each of the 32 slots. ``puppi_key_valid`` is high for a neutral that is emitted. The neutral payload store has two banks selected by SLOT4 bit 0 and is addressed by neutral number n.
+fu_puppi reads the neutral list through two read ports of two copies of it, ``puppi_neutral_read_*`` for loading pair units and ``puppi_forward_read_*`` for forward references, and the reference list, and the logistic table of fu_csr through ``puppi_logistic_read_*``. It presents one neutral key per cycle in two blocks of PAIR_UNITS, ``puppi_key_strobe`` marking each of the 2 x PAIR_UNITS slots. It copies the reference count at ``esum_done`` and the keep and reference masks when it loads the event, because the producers replace them at their next strobes, T0+135 and T0+179, while the second pass still runs. ``puppi_key_valid`` is high for a neutral that is emitted. The neutral payload store has two banks selected by SLOT4 bit 0 and is addressed by neutral number n.
 
 Sorter and output
 -----------------
 
-From ``sort_start`` on, fu_sort presents the sorted candidate indices one per cycle, ``sort_index_valid`` high for the first ``sort_count`` of them. fu_out reads the payloads by index, writes header and candidate words into a four-slot output buffer, and emits each event so that its last word leaves at T0 + 292. It raises ``out_retire`` with the event's bank once for every event, when its last word is accepted or when it is dropped.
+From ``sort_start`` on, fu_sort presents the sorted candidate indices one per cycle, ``sort_index_valid`` high for the first ``sort_count`` of them. fu_out reads the payloads by index, writes the candidate words into a four-slot output buffer, and emits each event so that its last word leaves at T0 + 292. It raises ``out_retire`` with the event's bank once for every event, when its last word is accepted or when it is dropped.
 
 Unit implementation
 ===================
@@ -123,7 +123,7 @@ fu_esum
 
 The accumulator (``fu_esum_accumulate``) reads, adds and writes one track per cycle with forwarding from its two write stages, so tracks on one cluster in consecutive cycles never lose an update. Sums saturate at 262,143 and sit in two RAM instances, one per bank, because the scan of one event and the accumulation of the next both read in T0+102 to T0+105. A touched bit per cluster makes an unwritten sum read as zero. The scan takes one cluster per cycle from T0+71, with the 16 x 10 gain multiply alone in its stage. The tracker (``fu_esum_tracker``) keeps the lowest-ranked neutrals by shift insert and gives the keep and reference masks.
 
-The keep limit is 2 x PAIR_UNITS, the neutrals that the two PUPPI passes weigh. Forward references are the highest-ranked kept neutrals up to the reference limit of 30, so the reference list is the shorter of the two lists. The tracker holds as many entries as that list can drop, NEUTRALS less the smaller limit. The table below gives the sizes of the two builds.
+The keep limit is 2 x PAIR_UNITS, the neutrals that the two PUPPI passes weigh. Forward references are the highest-ranked kept neutrals up to the reference limit of 30, so the reference list is the shorter of the two lists. The tracker holds as many entries as that list can drop, NEUTRALS less the smaller limit, and one entry when that difference is zero or less, where it never drops a neutral. The table below gives the sizes of the two builds.
 
 ========== ======== ========== =============== ===============
 Build      NEUTRALS Keep limit Reference limit Tracker entries
@@ -160,9 +160,9 @@ fu_sort
 
 A key is ``{valid, pT, ~index}``, so one unsigned compare orders by pT and then by the lower index, and absent keys sort last.
 
-The sorter works on blocks of B keys. B is the smallest power of two, at least 2, that holds PAIR_UNITS keys and half of TRACKS. It is 16 at the full size and 4 at the reduced size. A folded bitonic block (``fu_sort_block``) runs the S = log2(B) (log2(B) + 1) / 2 stages of a B-key network on B / 2 comparators, one stage per cycle. That is ten stages on eight comparators at the full size and three stages on two at the reduced size. The charged keys arrive as two blocks of B, which are sorted and merged on arrival into an ordered list of 2B entries in a four-bank key store. Neutral block 0 drains into a two-bank key store of B entries per bank, and neutral block 1 waits in a hold register of B keys because it lives less than 63 cycles. Two merge nodes, each comparing once per cycle, merge the neutral blocks and then the charged list, and the top node passes on CANDIDATES keys from ``sort_start``. The bank of the neutral keys comes from the charged side of the same event through a four-entry queue, because the final descriptor arrives only with the last key. Both sides of an event start from its ``link_start``, so its charged list enters the queue by T0+116, before its ``puppi_start`` at T0+172. The queue therefore keeps no level, and a bound assertion checks that every ``puppi_start`` finds a list in it.
+The sorter works on blocks of B keys. B is the smallest power of two, at least 2, with B at least PAIR_UNITS and 2B at least TRACKS, so two blocks hold every track also when TRACKS is odd. It is 16 at the full size and 4 at the reduced size. A folded bitonic block (``fu_sort_block``) runs the S = log2(B) (log2(B) + 1) / 2 stages of a B-key network on B / 2 comparators, one stage per cycle. That is ten stages on eight comparators at the full size and three stages on two at the reduced size. The charged keys arrive as two blocks of B, which are sorted and merged on arrival into an ordered list of 2B entries in a four-bank key store. Neutral block 0 drains into a two-bank key store of B entries per bank, and neutral block 1 waits in a hold register of B keys because it lives less than 63 cycles. Two merge nodes, each comparing once per cycle, merge the neutral blocks and then the charged list, and the top node passes on CANDIDATES keys from ``sort_start``. The bank of the neutral keys comes from the charged side of the same event through a four-entry queue, because the final descriptor arrives only with the last key. Both sides of an event start from its ``link_start``, so its charged list enters the queue by T0+116, before its ``puppi_start`` at T0+172. The queue therefore keeps no level, and a bound assertion checks that every ``puppi_start`` finds a list in it.
 
-The internal phases follow from B and S as listed below. The strobes of the schedule, ``sort_start`` among them, do not move.
+The internal phases follow from B and S as listed below. The strobes of the schedule, ``sort_start`` among them, do not move. The final merge begins two cycles before neutral block 1 is sorted, because its list node first fetches from the neutral key store and the charged list, and it compares against the hold register of block 1 only from the cycle after the sorted block is copied there.
 
 ========================== ============================== ========= ============
 Phase                      Cycle                          Full size Reduced size
@@ -171,9 +171,11 @@ Charged block 0 loaded     ``pv_start`` + B               16        4
 Charged block 1 loaded     ``pv_start`` + 2B              32        8
 Charged merge begins       ``pv_start`` + 2B + 1 + S      43        12
 Charged list complete      ``pv_start`` + 4B + 1 + S      75        20
-Neutral block 0 sorted     ``puppi_start`` + B            16        4
-Neutral block 1 sorted     ``puppi_start`` + 30 + B       46        34
+Neutral block 0 loaded     ``puppi_start`` + B            16        4
+Neutral block 1 loaded     ``puppi_start`` + 30 + B       46        34
 Final merge begins         ``puppi_start`` + 28 + B + S   54        35
+Neutral block 1 sorted     ``puppi_start`` + 30 + B + S   56        37
+Hold side first compared   ``puppi_start`` + 31 + B + S   57        38
 First sorted index         ``puppi_start`` + 68           68        68
 ========================== ============================== ========= ============
 
@@ -190,7 +192,7 @@ Missing module                                   Condition
 fu_out
 ------
 
-Payloads are read by index at ``sort_start`` + j, built into candidate words, and written into the buffer two cycles later. The buffer has four slots of 64-bit words, each slot as deep as CANDIDATES rounded up to a power of two, so it is 128 x 64 at the full size and 32 x 64 at the reduced size. The stored counts are as wide as CANDIDATES needs. A new event takes the lowest free slot and a four-entry queue keeps event order, because a held event can keep its slot while later events are dropped around it. Each slot has a timer relative to its scheduled header cycle. The head event commits when the timer is in range and the link is free, and is dropped when the timer passes SLACK without a commit. The output registers are loaded one word ahead from the buffer.
+Payloads are read by index at ``sort_start`` + j, built into candidate words, and written into the buffer two cycles later. The buffer has four slots of 64-bit words, each slot as deep as CANDIDATES rounded up to a power of two, so it is 128 x 64 at the full size and 32 x 64 at the reduced size. The stored counts are as wide as CANDIDATES needs. A new event takes the lowest free slot and a four-entry queue keeps event order, because a held event can keep its slot while later events are dropped around it. Each slot has a timer relative to its scheduled header cycle. The head event commits when the timer is in range and the link is free, and is dropped when the timer passes SLACK without a commit. The output registers are loaded one word ahead from the buffer. The header word is not stored. It is built from the head slot's registers and the drop counter when it is loaded into the output registers, so it carries the drops counted up to its presentation.
 
 Storage
 =======
