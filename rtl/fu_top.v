@@ -65,6 +65,36 @@ module fu_top #(
   localparam NEUTRALS = HADRONIC + EM;
 
   // ---------------------------------------------------------------------------
+  // Parameter ranges
+  // ---------------------------------------------------------------------------
+  // A set outside the datasheet's ranges instantiates a module that does not
+  // exist, because Verilog-2005 has no elaboration error. The units refuse
+  // the sets inside the ranges that they cannot serve.
+  generate
+    if ((TRACKS < 2) || (TRACKS > `FU_TRACKS)) begin : g_error_tracks
+      fu_top_error_tracks_out_of_range u_error ();
+    end
+    if ((HADRONIC < 1) || (HADRONIC > `FU_HADRONIC)) begin : g_error_hadronic
+      fu_top_error_hadronic_out_of_range u_error ();
+    end
+    if ((EM < 1) || (EM > `FU_EM)) begin : g_error_em
+      fu_top_error_em_out_of_range u_error ();
+    end
+    if ((MUONS < 1) || (MUONS > `FU_MUONS)) begin : g_error_muons
+      fu_top_error_muons_out_of_range u_error ();
+    end
+    if ((PAIR_UNITS < 2) || (PAIR_UNITS > `FU_PAIR_UNITS)) begin : g_error_pair_units
+      fu_top_error_pair_units_out_of_range u_error ();
+    end
+    if ((LINK_LANES < 1) || (LINK_LANES > `FU_LINK_LANES)) begin : g_error_link_lanes
+      fu_top_error_link_lanes_out_of_range u_error ();
+    end
+    if ((CANDIDATES < 1) || (CANDIDATES > `FU_CANDIDATES)) begin : g_error_candidates
+      fu_top_error_candidates_out_of_range u_error ();
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
   wire rst_n_sync;
