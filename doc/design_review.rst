@@ -119,6 +119,51 @@ A second reading of the plan against the requirements found the cases below. Eac
      - The neutral block keys have two banks selected per event, and a bound assertion checks that no bank is written before its merge has ended.
      - back_to_back_full with fu_sort_checker
 
+Review of the scalable build
+============================
+
+The units were later made to scale with the top's parameters for the reduced build of the layout flow, and the vertex finder's units were reworked for area. That plan was reviewed by a reviewer who had no part in it, with the requirements, the datasheet and the plan. The reviewer found nothing that fails in the vertex finder. The correlator findings are listed below.
+
+.. list-table:: Findings of the review of the scalable build
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - 18
+     - The reference count holds only until the next ``pv_done`` at T0+135 and the keep and reference masks until the next ``esum_done`` at T0+179, while the second PUPPI pass still runs. At the full rate an event of 20 primary tracks followed by one of 3 would weigh its second block against 3 references.
+     - major
+     - fu_puppi copies the reference count at ``esum_done`` and both masks when it loads the event. The RTL did so already, and the plan now says so.
+     - back_to_back_full and forward_full at both sizes. No test alternates large and small events on purpose.
+   * - 19
+     - The sorter's phase table gave neutral block 1 as sorted at its load cycle, so the final merge would read it two or three cycles before its last stage.
+     - major
+     - The table named the load as the sort. The merge compares against block 1 only from the cycle after the sorted block is copied to its hold register, and the table now lists both cycles.
+     - equal_pt_ties, random_mix at both sizes, the sorter unit tests and the fu_sort_block proofs
+   * - 20
+     - A slot of CANDIDATES words cannot hold a header and CANDIDATES candidates, and a header written at ``sort_start`` would miss the drops counted while it waits.
+     - major
+     - The buffer holds candidate words only. The header is built from the slot's registers and the drop counter when it is loaded into the output registers. The RTL did so already, and the plan now says so.
+     - saturated, sink_long_stalls, sink_stall_mix
+   * - 21
+     - A block size of half of TRACKS rounded down leaves one track of an odd TRACKS unsorted.
+     - major
+     - B is the smallest power of two with 2B at least TRACKS, as the RTL computes it. The plan's wording is corrected.
+     - None at an odd TRACKS. The sorter unit tests run at TRACKS 30 and 8.
+   * - 22
+     - The esum tracker depth NEUTRALS less the smaller limit is zero or negative when the lists never drop a neutral.
+     - minor
+     - The tracker keeps one entry in that case and drops nothing.
+     - None in CI
+   * - 23
+     - CANDIDATES 33 to 49 and LINK_LANES 21 to 32 passed the units' checks, though the datasheet does not support them, and CANDIDATES 49 would read the output buffer in the cycle it is written.
+     - minor
+     - fu_top stops elaboration outside the datasheet's ranges, at a missing module named for the parameter.
+     - None in CI. Verilator and slang stop at CANDIDATES 33 and LINK_LANES 21.
+
 Vertex finder
 =============
 
