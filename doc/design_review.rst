@@ -152,7 +152,7 @@ The units were later made to scale with the top's parameters for the reduced bui
      - A block size of half of TRACKS rounded down leaves one track of an odd TRACKS unsorted.
      - major
      - B is the smallest power of two with 2B at least TRACKS, as the RTL computes it. The plan's wording is corrected.
-     - None at an odd TRACKS. The sorter unit tests run at TRACKS 30 and 8.
+     - None at an odd TRACKS. The suites run the sorter at TRACKS 30 and 8.
    * - 22
      - The esum tracker depth NEUTRALS less the smaller limit is zero or negative when the lists never drop a neutral.
      - minor
