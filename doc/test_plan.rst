@@ -223,19 +223,17 @@ A recipe that cannot apply at the sizes under test stops the generator with its 
 
 Because PUPPI_SATURATE cannot rise at the reduced size, neither make target checks its rise edge at a PAIR_UNITS below 16, which the interface datasheet gives as C + 205 + PAIR_UNITS. The suite's puppi_saturate and sticky_rise_cycles tests pass at that edge with ``FU_SIZES="PAIR_UNITS=9" bash dv/tests/run_test.sh <test>``, which is not part of CI. The throughput, accuracy and coverage runs are at the full size only.
 
-The results below were measured by ``make test-reduced JOBS=2`` from an empty build folder, on 8 cores shared with other builds at a load average of about 20.
+The results below were measured by ``make test-reduced JOBS=2`` from an empty build folder, on 8 cores shared with other builds at a load average of 10 to 16.
 
 ============================= ==========================
 Figure                        Result
 ============================= ==========================
-Tests passed                  54 of 63
-Tests failed                  8
+Tests passed                  62 of 63
+Tests failed                  0
 Tests skipped                 1 (puppi_saturate)
-Wall time, build included     235 s
-Testbench build               108 s
+Wall time, build included     146 s
+Testbench build               52 s
 ============================= ==========================
-
-The 8 failing tests (random_mix, sink_slack_edges, sink_slack_edges_0, sink_slack_edges_63, sink_long_stalls, sink_stall_mix, sink_stall_forever and sticky_rise_cycles) stop at the fu_out checker assertion ``a_write_into_own_slot``, which reads the output slot from a fixed slice of the buffer address. They are known issues. With that assertion left out of a diagnostic build, all 8 match the model in every event.
 
 Gate-level run
 --------------
