@@ -58,7 +58,7 @@ irq                out       1      Interrupt, level, active high
 Build parameters
 ----------------
 
-The sizes of ``fu_top`` are Verilog parameters. The defaults are the product. Smaller values give a reduced build with the same ports, registers, word formats and schedule. The reduced build that is placed and routed takes its values from ``syn/reduced.mk``. The parameters, their defaults and their ranges are listed below.
+The sizes of ``fu_top`` are Verilog parameters. The defaults are the product. Smaller values give a reduced build with the same ports, registers, word formats and latency. Every strobe of the schedule keeps its offset, except that ``puppi_done`` and the PUPPI_SATURATE edge move with PAIR_UNITS. The reduced build that is placed and routed takes its values from ``syn/reduced.mk``. The parameters, their defaults and their ranges are listed below.
 
 ============ ======= ======== ==========================================
 Parameter    Default Range    Meaning
@@ -443,8 +443,8 @@ Bit Name              Cause
 3   MODE              Mode 3 in the vertex header of an accepted event, header-only event
 4   DISCARD           An event closed less than 63 cycles after the previous one and was discarded, flagged in the next accepted event
 5   NO_VERTEX         No valid vertex, every remaining track kept as primary
-6   NEUTRAL_TRUNC     More than 32 neutrals, lowest-ranked discarded
-7   CANDIDATE_TRUNC   More than 32 candidates, lowest keys discarded
+6   NEUTRAL_TRUNC     More neutrals than the kept-neutral limit, lowest-ranked discarded
+7   CANDIDATE_TRUNC   More than CANDIDATES candidates, lowest keys discarded
 8   PUPPI_SATURATE    A PUPPI sum saturated
 9   OUTPUT_DROP       Sticky only, an event was dropped at the output
 10  OUTPUT_STALL      Sticky only, one event was held by the sink more than SLACK cycles
