@@ -260,6 +260,23 @@ Unit testbenches
 
 The unit testbenches below run under ``make test-unit``. Their cases come from generators that call the reference model. The linker, PUPPI and sorter testbenches share their clock, watchdog, case reading, event schedule, status checks and verdict through ``dv/unit/fu_unit_tb_common.svh``, and their generators share the field packing of ``dv/unit/gen_common.py``.
 
+The linker, PUPPI and sorter testbenches also run at the reduced size, as the runs link_reduced, puppi_reduced and sort_reduced of ``dv/unit/run_unit_tests.sh``. Each run reads the ``FU_REDUCED_PARAMS`` line of ``syn/reduced.mk`` and takes the parameters of its unit from it. The same values go to the Verilator build as testbench parameters and to the generator as name and value pairs. A parameter of the unit that the line does not give as a whole number fails the run before anything is built. The table below lists the parameters that each run takes.
+
+.. list-table:: Parameters of the reduced unit runs
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Run
+     - Parameters from ``syn/reduced.mk``
+   * - link_reduced
+     - TRACKS, HADRONIC, EM, MUONS, LINK_LANES
+   * - puppi_reduced
+     - TRACKS, HADRONIC, EM, PAIR_UNITS
+   * - sort_reduced
+     - TRACKS, PAIR_UNITS, CANDIDATES
+
+The unit testbenches and their cases are listed below.
+
 .. list-table:: Unit testbenches
    :header-rows: 1
    :widths: 22 78
@@ -274,10 +291,12 @@ The unit testbenches below run under ``make test-unit``. Their cases come from g
      - The same cases at the linker parameters of ``syn/reduced.mk``, where three lanes run two passes of EM clusters and muons and two of hadronic clusters. Directed events name only the objects that the reduced build holds.
    * - puppi_random, puppi_mixed, puppi_directed
      - fu_puppi weights against the model, with random logistic tables, sparse events and pairs at chosen dR2.
+   * - puppi_reduced_random, puppi_reduced_mixed, puppi_reduced_directed
+     - The PUPPI cases at the TRACKS, HADRONIC + EM neutrals and PAIR_UNITS of ``syn/reduced.mk``, where the kept-neutral limit of 2 x PAIR_UNITS is below the neutral count.
    * - sort_random, sort_mixed, sort_directed
      - fu_sort order and truncation against the model, with descriptors driven only in their strobe cycles.
    * - sort_reduced_random, sort_reduced_mixed, sort_reduced_directed
-     - The sorter cases at the TRACKS, PAIR_UNITS and CANDIDATES of ``syn/reduced.mk``, where candidate truncation happens. ``dv/unit/sort/run_sort_reduced.sh`` runs them, and ``make test-unit`` does not.
+     - The sorter cases at the TRACKS, PAIR_UNITS and CANDIDATES of ``syn/reduced.mk``, where candidate truncation happens.
    * - ram_wrappers
      - fu_ram_1r1w and fu_reset_sync against behavioral references with random traffic, in the flop build and with the macro models.
 

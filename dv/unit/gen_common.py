@@ -89,6 +89,30 @@ def pack_fields(layout, values, base=0):
 
 
 # -----------------------------------------------------------------------------
+# Sizes from the command line
+# -----------------------------------------------------------------------------
+
+def add_sizes_argument(parser, names):
+    parser.add_argument("--sizes", default="",
+                        help="name and value pairs of %s, as in syn/reduced.mk" % ", ".join(names))
+
+
+def parse_sizes(parser, text, names):
+    """Values of the named parameters, other names left out."""
+    words = text.split()
+    if len(words) % 2:
+        parser.error("--sizes needs name and value pairs")
+    sizes = {}
+    for name, value in zip(words[0::2], words[1::2]):
+        if name not in names:
+            continue
+        if not value.isdigit():
+            parser.error("--sizes: %s %s is not a whole number" % (name, value))
+        sizes[name] = int(value)
+    return sizes
+
+
+# -----------------------------------------------------------------------------
 # Configuration vector
 # -----------------------------------------------------------------------------
 

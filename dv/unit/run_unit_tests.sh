@@ -15,7 +15,7 @@ mkdir -p "$1"
 build_root=$(cd "$1" && pwd)
 build=$build_root/unit
 seed=${SEED:-1}
-units=" ${UNITS:-link link_reduced puppi sort ram} "
+units=" ${UNITS:-link link_reduced puppi puppi_reduced sort sort_reduced ram} "
 jobs=2
 passed=0
 failed=0
@@ -44,7 +44,7 @@ done
 # UNITS selects some of the testbenches, an unknown name fails
 for unit in $units; do
   case "$unit" in
-    link | link_reduced | puppi | sort | ram) ;;
+    link | link_reduced | puppi | puppi_reduced | sort | sort_reduced | ram) ;;
     *) result "$unit" FAIL "unknown unit in UNITS" ;;
   esac
 done
@@ -52,11 +52,28 @@ done
 # -----------------------------------------------------------------------------
 # Linker, PUPPI and sorter testbenches
 # -----------------------------------------------------------------------------
-# link_reduced runs the linker testbench at the linker parameters of the
-# reduced build in syn/reduced.mk.
-reduced_sizes=$(sed -n 's/^FU_REDUCED_PARAMS *:= *//p' syn/reduced.mk 2>/dev/null)
+# A reduced run builds the testbench and writes its cases at the values that
+# syn/reduced.mk gives for the parameters of its unit.
+declare -A reduced_names=(
+  [link]="TRACKS HADRONIC EM MUONS LINK_LANES"
+  [puppi]="TRACKS HADRONIC EM PAIR_UNITS"
+  [sort]="TRACKS PAIR_UNITS CANDIDATES"
+)
+declare -A reduced_values=()
+reduced_problem=""
+if [ ! -f syn/reduced.mk ]; then
+  reduced_problem="syn/reduced.mk is missing"
+else
+  read -ra words <<<"$(sed -n 's/^FU_REDUCED_PARAMS *:= *//p' syn/reduced.mk)"
+  if [ $((${#words[@]} % 2)) -ne 0 ]; then
+    reduced_problem="FU_REDUCED_PARAMS in syn/reduced.mk is not name and value pairs"
+  fi
+  for ((index = 0; index + 1 < ${#words[@]}; index += 2)); do
+    reduced_values[${words[$index]}]=${words[$((index + 1))]}
+  done
+fi
 
-for run in link link_reduced puppi sort; do
+for run in link link_reduced puppi puppi_reduced sort sort_reduced; do
   [[ "$units" == *" $run "* ]] || continue
   unit=${run%_reduced}
   unit_build=$build/$run
@@ -65,18 +82,26 @@ for run in link link_reduced puppi sort; do
   mkdir -p "$unit_build/cases"
 
   if [ "$run" != "$unit" ]; then
-    set -- $reduced_sizes
-    while [ $# -ge 2 ]; do
-      case "$1" in
-        TRACKS | HADRONIC | EM | MUONS | LINK_LANES) parameters+=("-G$1=$2") ;;
-      esac
-      shift 2
-    done
-    if [ ${#parameters[@]} -ne 5 ]; then
-      result "${run}_parameters" FAIL "linker parameters not found in syn/reduced.mk"
+    if [ -n "$reduced_problem" ]; then
+      result "${run}_parameters" FAIL "$reduced_problem"
       continue
     fi
-    generator_sizes=(--sizes "$reduced_sizes")
+    missing=""
+    sizes=""
+    for name in ${reduced_names[$unit]}; do
+      value=${reduced_values[$name]:-}
+      if [[ "$value" =~ ^[0-9]+$ ]]; then
+        parameters+=("-G$name=$value")
+        sizes="$sizes $name $value"
+      else
+        missing="$missing $name"
+      fi
+    done
+    if [ -n "$missing" ]; then
+      result "${run}_parameters" FAIL "no whole-number value in syn/reduced.mk for$missing"
+      continue
+    fi
+    generator_sizes=(--sizes "${sizes# }")
   fi
 
   if ! python3 "dv/unit/$unit/gen_$unit.py" "${generator_sizes[@]}" "$unit_build/cases" \
@@ -90,7 +115,7 @@ for run in link link_reduced puppi sort; do
     names+=("$run${test#"$unit"}")
   done
   if [ ${#tests[@]} -eq 0 ]; then
-    result "${unit}_generator" FAIL "no test cases written"
+    result "${run}_generator" FAIL "no test cases written"
     continue
   fi
 

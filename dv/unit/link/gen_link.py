@@ -477,15 +477,10 @@ CASES = {
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("outdir")
-    parser.add_argument("--sizes", default="",
-                        help="name and value pairs of the linker parameters, as in syn/reduced.mk")
+    common.add_sizes_argument(parser, SIZE_NAMES)
     arguments = parser.parse_args()
-    words = arguments.sizes.split()
-    if len(words) % 2:
-        parser.error("--sizes needs name and value pairs")
-    for name, value in zip(words[0::2], words[1::2]):
-        if name in SIZE_NAMES:
-            setattr(common, name, int(value))
+    for name, value in common.parse_sizes(parser, arguments.sizes, SIZE_NAMES).items():
+        setattr(common, name, value)
     for name, (function, seed) in CASES.items():
         function(os.path.join(arguments.outdir, "link_%s.case" % name), seed)
         print("link_%s" % name)

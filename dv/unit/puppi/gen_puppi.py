@@ -18,6 +18,7 @@ REFERENCE_STORE   = 32
 LOGISTIC_ENTRIES  = 1024
 PHOTON            = fu_model.PHOTON
 NEUTRAL_HADRON    = fu_model.NEUTRAL_HADRON
+SIZE_NAMES        = ("TRACKS", "HADRONIC", "EM", "PAIR_UNITS")
 
 
 class Sizes:
@@ -381,13 +382,12 @@ CASES = {
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("outdir")
-    parser.add_argument("--tracks", type=int, default=SIZES.tracks)
-    parser.add_argument("--neutrals", type=int, default=SIZES.neutrals)
-    parser.add_argument("--pair-units", type=int, default=SIZES.slots // 2)
+    common.add_sizes_argument(parser, SIZE_NAMES)
     arguments = parser.parse_args()
-    SIZES.tracks = arguments.tracks
-    SIZES.neutrals = arguments.neutrals
-    SIZES.slots = 2 * arguments.pair_units
+    sizes = common.parse_sizes(parser, arguments.sizes, SIZE_NAMES)
+    SIZES.tracks = sizes.get("TRACKS", common.TRACKS)
+    SIZES.neutrals = sizes.get("HADRONIC", common.HADRONIC) + sizes.get("EM", common.EM)
+    SIZES.slots = 2 * sizes.get("PAIR_UNITS", common.PAIR_SLOTS // 2)
     for name, (function, seed) in CASES.items():
         function(os.path.join(arguments.outdir, "puppi_%s.case" % name), seed)
         print("puppi_%s" % name)

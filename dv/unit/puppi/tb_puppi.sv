@@ -6,19 +6,14 @@
 // reference model. Inputs change on the falling edge and outputs are sampled
 // on the rising edge. Offsets are cycles after the event's close strobe T0.
 // Counters and flags shared with the sequence use blocking assignments.
+// The sizes are 32-bit and the schedule counts longint, so comparisons cast them.
 /* verilator lint_off BLKSEQ */
-// Sizes of the unit under test are the full size unless the build defines them
-`ifndef TB_PUPPI_TRACKS
-`define TB_PUPPI_TRACKS 30
-`endif
-`ifndef TB_PUPPI_NEUTRALS
-`define TB_PUPPI_NEUTRALS 35
-`endif
-`ifndef TB_PUPPI_PAIR_UNITS
-`define TB_PUPPI_PAIR_UNITS 16
-`endif
-
-module tb_puppi;
+module tb_puppi #(
+    parameter int TRACKS     = 30,
+    parameter int HADRONIC   = 20,
+    parameter int EM         = 15,
+    parameter int PAIR_UNITS = 16
+);
 
   /* verilator lint_off UNUSEDPARAM */
   `include "fu_fields.vh"
@@ -29,9 +24,7 @@ module tb_puppi;
 
   localparam string TB_NAME = "tb_puppi";
   localparam bit REPORT_PHASE = 1'b1;
-  localparam TRACKS = `TB_PUPPI_TRACKS;
-  localparam NEUTRALS = `TB_PUPPI_NEUTRALS;
-  localparam PAIR_UNITS = `TB_PUPPI_PAIR_UNITS;
+  localparam NEUTRALS = HADRONIC + EM;
   localparam SLOTS = 2 * PAIR_UNITS;
   localparam NUMBER_WIDTH = $clog2(SLOTS);
   localparam NEUTRAL_INDEX_WIDTH = $clog2(NEUTRALS);
@@ -49,11 +42,11 @@ module tb_puppi;
   localparam REFERENCE_WRITE_OFFSET = PV_START_OFFSET;
   localparam NEUTRAL_WRITE_OFFSET = ESUM_DONE_OFFSET - 40;
   localparam PAYLOAD_READ_OFFSET = SORT_START_OFFSET + 1;
-  localparam LAST_KEY_OFFSET = PUPPI_SECOND_BLOCK + PAIR_UNITS - 1;
+  localparam longint LAST_KEY_OFFSET = longint'(PUPPI_SECOND_BLOCK) + longint'(PAIR_UNITS) - 64'd1;
   localparam longint PUPPI_DONE_OFFSET = longint'(puppi_done_offset(PAIR_UNITS));
   localparam longint STATUS_WINDOW_END = PUPPI_DONE_OFFSET + 4;
   localparam FIRST_EVENT_LEAD = 4;
-  localparam DRAIN_CYCLES = PAYLOAD_READ_OFFSET + SLOTS + 20;
+  localparam longint DRAIN_CYCLES = longint'(PAYLOAD_READ_OFFSET) + longint'(SLOTS) + 64'd20;
   localparam WATCHDOG_MARGIN = 200;
 
   // ---------------------------------------------------------------------------
@@ -193,7 +186,7 @@ module tb_puppi;
           esum_neutral_reference <= event_reference[number];
         end
         read_slot = offset_of(number, PAYLOAD_READ_OFFSET);
-        if (read_slot >= 0 && read_slot < SLOTS) begin
+        if (read_slot >= 0 && read_slot < longint'(SLOTS)) begin
           out_neutral_read_enable  <= 1'b1;
           out_neutral_read_address <= TRACK_INDEX_WIDTH'((read_slot * 13 + 5) % SLOTS);
           out_neutral_read_bank    <= event_descriptor[number][DESC_SLOT4_LSB];
@@ -218,7 +211,7 @@ module tb_puppi;
           reference_list[event_descriptor[number][DESC_SLOT3_LSB+:SLOT_WIDTH]][5'(position)] <=
               event_references[number][5'(position)];
         position = offset_of(number, NEUTRAL_WRITE_OFFSET);
-        if (position >= 0 && position < NEUTRALS)
+        if (position >= 0 && position < longint'(NEUTRALS))
           neutral_list[event_descriptor[number][DESC_SLOT4_LSB]][6'(position)] <=
               event_neutrals[number][NEUTRAL_INDEX_WIDTH'(position)];
       end
@@ -267,10 +260,10 @@ module tb_puppi;
       in_slot = 1'b0;
       slot = 0;
       key_offset = (key_event >= 0) ? cycle - key_base : -1;
-      if (key_offset >= 0 && key_offset < PAIR_UNITS) begin
+      if (key_offset >= 0 && key_offset < longint'(PAIR_UNITS)) begin
         in_slot = 1'b1;
         slot = int'(key_offset);
-      end else if (key_offset >= PUPPI_SECOND_BLOCK && key_offset < PUPPI_SECOND_BLOCK + PAIR_UNITS) begin
+      end else if (key_offset >= PUPPI_SECOND_BLOCK && key_offset < PUPPI_SECOND_BLOCK + longint'(PAIR_UNITS)) begin
         in_slot = 1'b1;
         slot = PAIR_UNITS + int'(key_offset) - PUPPI_SECOND_BLOCK;
       end
@@ -362,7 +355,7 @@ module tb_puppi;
       for (int number = 0; number < event_count; number++) begin
         longint read_slot;
         read_slot = offset_of(number, PAYLOAD_READ_OFFSET);
-        if (read_slot >= 0 && read_slot < SLOTS) payload_event = number;
+        if (read_slot >= 0 && read_slot < longint'(SLOTS)) payload_event = number;
       end
       payload_address = out_neutral_read_address;
     end

@@ -15,6 +15,7 @@ from gen_common import fu_model  # noqa: E402
 
 EVENT_INTERVAL = 63
 NEUTRAL_BASE   = 32
+SIZE_NAMES     = ("TRACKS", "PAIR_UNITS", "CANDIDATES")
 
 # Sizes of the sorter under test, set from the command line
 TRACKS     = common.TRACKS
@@ -166,14 +167,13 @@ CASES = {
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("outdir")
-    parser.add_argument("--tracks", type=int, default=common.TRACKS)
-    parser.add_argument("--pair-units", type=int, default=common.PAIR_SLOTS // 2)
-    parser.add_argument("--candidates", type=int, default=common.CANDIDATES)
+    common.add_sizes_argument(parser, SIZE_NAMES)
     arguments = parser.parse_args()
+    sizes = common.parse_sizes(parser, arguments.sizes, SIZE_NAMES)
     global TRACKS, PAIR_SLOTS, CANDIDATES
-    TRACKS = arguments.tracks
-    PAIR_SLOTS = 2 * arguments.pair_units
-    CANDIDATES = arguments.candidates
+    TRACKS = sizes.get("TRACKS", common.TRACKS)
+    PAIR_SLOTS = 2 * sizes.get("PAIR_UNITS", common.PAIR_SLOTS // 2)
+    CANDIDATES = sizes.get("CANDIDATES", common.CANDIDATES)
     for name, (function, seed) in CASES.items():
         function(os.path.join(arguments.outdir, "sort_%s.case" % name), seed)
         print("sort_%s" % name)
