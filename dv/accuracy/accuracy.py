@@ -24,6 +24,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "model"))
 import float_model  # noqa: E402
 import fu_model  # noqa: E402
 import generator  # noqa: E402
+from fu_log_check import BIT, HEX16, decode_line  # noqa: E402
 
 TOLERANCE        = 2
 LOG2_TRUNCATION_BIAS = 0.72
@@ -452,14 +453,22 @@ LOG_LINE = re.compile(r"^(\d+) (\S+)(.*)$")
 
 
 def emitted_neutrals(log_path):
-    """{event_id: [(neutral number, weight, pt), ...]} from the OUT lines, and problems found."""
+    """{event_id: [(neutral number, weight, pt), ...]} from the OUT lines, and problems found.
+
+    The log is read as bytes, so a line that is not UTF-8 is a problem naming
+    the line, as in the bit-exact checker.
+    """
     events = {}
     problems = []
     current = None
     remaining = 0
     ended = False
-    with open(log_path) as handle:
-        for number, line in enumerate(handle, 1):
+    with open(log_path, "rb") as handle:
+        for number, raw in enumerate(handle, 1):
+            line, problem = decode_line(number, raw)
+            if problem:
+                problems.append(problem)
+                continue
             match = LOG_LINE.match(line.rstrip("\n"))
             if not match:
                 problems.append("line %d unparsed" % number)
@@ -471,7 +480,7 @@ def emitted_neutrals(log_path):
             if kind != "OUT":
                 continue
             fields = match.group(3).split()
-            if len(fields) != 2:
+            if len(fields) != 2 or not HEX16.match(fields[0]) or fields[1] not in BIT:
                 problems.append("line %d unparsed" % number)
                 continue
             word = int(fields[0], 16)
@@ -517,7 +526,7 @@ def run_rtl(seeds_path, folder):
             per_sample.append((sample, []))
             continue
         if os.path.isfile(check_path):
-            with open(check_path) as handle:
+            with open(check_path, errors="replace") as handle:
                 tail = [text.rstrip("\n") for text in handle if text.startswith("check:")]
             summary = tail[-1] if tail else "check: no summary line"
             if not re.match(r"check: \d+ passed, 0 failed$", summary):

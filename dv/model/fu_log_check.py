@@ -52,6 +52,14 @@ def parse_common(kind, fields):
 # -----------------------------------------------------------------------------
 # Log parsing
 # -----------------------------------------------------------------------------
+def decode_line(number, line):
+    """A log line read as bytes, as text and None, or as None and the error naming the line."""
+    try:
+        return line.decode("utf-8"), None
+    except UnicodeDecodeError:
+        return None, "line %d: not UTF-8 text: %r" % (number, line.rstrip(b"\n"))
+
+
 class LogReader:
     """Per-cycle contents of a log, fed line by line, with its CONFIG settings, END cycle and parse errors.
 
@@ -90,10 +98,9 @@ class LogReader:
         self.number += 1
         number = self.number
         if isinstance(line, bytes):
-            try:
-                line = line.decode("utf-8")
-            except UnicodeDecodeError:
-                self.errors.append("line %d: not UTF-8 text: %r" % (number, line.rstrip(b"\n")))
+            line, problem = decode_line(number, line)
+            if problem:
+                self.errors.append(problem)
                 return
         text = line.rstrip("\n")
         tokens = text.split()

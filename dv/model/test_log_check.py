@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
 # test_log_check.py
-# Log reader self-tests for both model checkers
+# Log reader self-tests for the model checkers and accuracy runs
 # =============================================================================
 
 import contextlib
@@ -14,9 +14,13 @@ import unittest
 here = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, here)
 sys.path.insert(0, os.path.join(here, "..", "vtx", "model"))
+sys.path.insert(0, os.path.join(here, "..", "accuracy"))
+sys.path.insert(0, os.path.join(here, "..", "vtx", "accuracy"))
 
+import accuracy  # noqa: E402
 import fu_check  # noqa: E402
 import fu_vtx_check  # noqa: E402
+import vtx_accuracy  # noqa: E402
 
 # Line 2 holds bytes that are not UTF-8.
 LOG = b"0 CONFIG SEED=1\n1 \xff\xfe RESET 0\n2 END\n"
@@ -68,6 +72,34 @@ class NotUtf8Test(unittest.TestCase):
     def test_vertex_stdin(self):
         status, text = self.run_checker(fu_vtx_check.main, ["-"], LOG)
         self.check_failure(status, text)
+
+
+# -----------------------------------------------------------------------------
+# Accuracy log readers
+# -----------------------------------------------------------------------------
+class AccuracyLogTest(unittest.TestCase):
+    """Line 2 is not UTF-8 and line 3 is an OUT line whose word is not hex."""
+
+    def read(self, function, log):
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "sim.log")
+            with open(path, "wb") as handle:
+                handle.write(log)
+            return function(path)
+
+    def test_correlator(self):
+        log = b"0 CONFIG SEED=1\n1 \xff\xfe OUT 0\n2 OUT zzzzzzzzzzzzzzzz 1\n3 END\n"
+        events, problems = self.read(accuracy.emitted_neutrals, log)
+        self.assertEqual(events, {})
+        self.assertTrue(problems[0].startswith("line 2: not UTF-8 text"), problems)
+        self.assertIn("line 3 unparsed", problems)
+
+    def test_vertex(self):
+        log = b"0 CONFIG SEED=1\n1 \xff\xfe OUT 0\n2 OUT 0 zzzzzzzzzzzzzzzz 1\n3 END\n"
+        frames, problems = self.read(vtx_accuracy.read_frames, log)
+        self.assertEqual(frames, {})
+        self.assertTrue(problems[0].startswith("line 2: not UTF-8 text"), problems)
+        self.assertTrue(problems[1].startswith("line 3: unparsed"), problems)
 
 
 if __name__ == "__main__":

@@ -15,9 +15,11 @@ import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
+sys.path.insert(1, os.path.join(HERE, "..", "..", "model"))
 
 import vtx_float_model  # noqa: E402
 import vtx_generator  # noqa: E402
+from fu_log_check import BIT, HEX16, decode_line  # noqa: E402
 
 TARGET_PERCENT = 99.0
 MISS_LIST_LIMIT = 200
@@ -33,14 +35,28 @@ def signed10(value):
 # Log of the testbench
 # -----------------------------------------------------------------------------
 def read_frames(path):
-    """Vertex frames of output link 0 by event ID: (header, vertex word, tlast cycle)."""
+    """Vertex frames of output link 0 by event ID: (header, vertex word, tlast cycle).
+
+    The log is read as bytes, so a line that is not UTF-8 is a problem naming
+    the line, as in the bit-exact checker.
+    """
     frames = {}
     problems = []
     header = None
-    with open(path) as handle:
-        for line in handle:
+    with open(path, "rb") as handle:
+        for number, raw in enumerate(handle, 1):
+            line, problem = decode_line(number, raw)
+            if problem:
+                problems.append(problem)
+                continue
             tokens = line.split()
-            if len(tokens) != 5 or tokens[1] != "OUT" or tokens[2] != "0":
+            if len(tokens) < 2 or tokens[1] != "OUT":
+                continue
+            if (len(tokens) != 5 or not tokens[0].isdigit() or not tokens[2].isdigit()
+                    or not HEX16.match(tokens[3]) or tokens[4] not in BIT):
+                problems.append("line %d: unparsed: %r" % (number, line.rstrip("\n")))
+                continue
+            if tokens[2] != "0":
                 continue
             cycle, word, last = int(tokens[0]), int(tokens[3], 16), tokens[4] == "1"
             if word >> 63:
