@@ -110,7 +110,7 @@ Full size  20         1                  1               0, 30
 Reduced    3          2                  2               0, 10, 20, 30
 ========== ========== ================== =============== ==============
 
-Every pass but the last must read TRACKS slots before the next pass starts, so PASS_STRIDE must be at least TRACKS and at least 2. A parameter set that misses this fails at elaboration on the missing module ``fu_link_error_passes_exceed_schedule``, and a lane count outside 1 to 32 on ``fu_link_error_lanes_out_of_range``. At the reduced size three lanes is therefore the fewest.
+Every pass but the last must read TRACKS slots before the next pass starts, so PASS_STRIDE must be at least TRACKS and at least 2. A parameter set that misses this fails at elaboration on the missing module ``fu_link_error_passes_exceed_schedule``, a lane count outside 1 to 32 on ``fu_link_error_lanes_out_of_range``, and TRACKS below two on ``fu_link_error_tracks_below_two``. At the reduced size three lanes is therefore the fewest.
 
 Each lane selects its record by the pass of the slot, saturates its deltas, squares them with a folded squarer and adds the squares. A generic pipelined minimum tree (``fu_link_min_tree``) keeps ties on the lower index and has a fixed latency of three cycles for up to 32 inputs. Tree keys keep 14 bits, which is exact because only distances within a cut reach the tree.
 

@@ -74,7 +74,7 @@ module fu_link #(
   localparam ITEM_WIDTH = (ITEMS > 1) ? $clog2(ITEMS) : 1;
   localparam HADRONIC_STORED = (HADRONIC_PASSES > 1) ? 1 : 0;
   localparam BUFFER_WIDTH = 1 + CUT_WIDTH + ITEM_WIDTH + 2 * HADRONIC_STORED;
-  localparam BUFFER_ADDRESS_WIDTH = $clog2(TRACKS);
+  localparam BUFFER_ADDRESS_WIDTH = (TRACKS > 1) ? $clog2(TRACKS) : 1;
 
   // Record of a lane in a pass, -1 for an idle lane
   function integer lane_record;
@@ -191,6 +191,10 @@ module fu_link #(
     // The tree and the lane index hold at most 32 lanes
     if (LANES < 1 || LANES > 32) begin : g_lanes_check
       fu_link_error_lanes_out_of_range u_error ();
+    end
+    // The datasheet range of TRACKS starts at two
+    if (TRACKS < 2) begin : g_tracks_check
+      fu_link_error_tracks_below_two u_error ();
     end
     // Every pass but the last reads TRACKS slots before the next one starts
     if (PASS_STRIDE < TRACKS || PASS_STRIDE < 2) begin : g_passes_check
