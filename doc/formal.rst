@@ -256,4 +256,4 @@ The checker modules below restate the properties as concurrent assertions with i
      - Three cycles after its inputs, the tree gives the key and payload of the lowest-index minimum of the valid inputs, and is valid exactly when an input was.
    * - fu_formal_link_muon_sva.sv
      - fu_link_muon
-     - The fu_link_muon proof over all 32 track slots, with the same reference best track and arbitration.
+     - The fu_link_muon proof over all 32 track slots, with the same reference best track and arbitration. Each muon is recorded in its own updates, and the event resolves when the last track of every muon has been updated, so muons that update in different passes of fu_link are checked too.

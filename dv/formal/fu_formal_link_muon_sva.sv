@@ -9,7 +9,7 @@ module fu_formal_link_muon_sva #(
 ) (
     input wire                clk,
     input wire                rst_n,
-    input wire                update_s3,
+    input wire [   MUONS-1:0] update_s3,
     input wire                track_valid_s3,
     input wire                first_s3,
     input wire                last_s3,
@@ -33,28 +33,55 @@ module fu_formal_link_muon_sva #(
   // ---------------------------------------------------------------------------
   // Hits of the event
   // ---------------------------------------------------------------------------
-  reg [TRACK_SLOTS-1:0] recorded;
+  // Each muon is recorded in its own updates, because muons whose lanes fall
+  // in different passes of fu_link search the tracks at different times.
+  reg [TRACK_SLOTS-1:0] recorded[0:MUONS-1];
   reg [TRACK_SLOTS-1:0] hit[0:MUONS-1];
   reg [CUT_WIDTH-1:0] distance[0:MUONS-1][0:TRACK_SLOTS-1];
   integer muon_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recorded <= {TRACK_SLOTS{1'b0}};
-    end else if (update_s3 && first_s3) begin
-      recorded <= {{(TRACK_SLOTS - 1) {1'b0}}, 1'b1} << track_s3;
-    end else if (update_s3) begin
-      recorded[track_s3] <= 1'b1;
+      for (muon_index = 0; muon_index < MUONS; muon_index = muon_index + 1) begin
+        recorded[muon_index] <= {TRACK_SLOTS{1'b0}};
+      end
+    end else begin
+      for (muon_index = 0; muon_index < MUONS; muon_index = muon_index + 1) begin
+        if (update_s3[muon_index] && first_s3) begin
+          recorded[muon_index] <= {{(TRACK_SLOTS - 1) {1'b0}}, 1'b1} << track_s3;
+        end else if (update_s3[muon_index]) begin
+          recorded[muon_index][track_s3] <= 1'b1;
+        end
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (update_s3) begin
-      for (muon_index = 0; muon_index < MUONS; muon_index = muon_index + 1) begin
+    for (muon_index = 0; muon_index < MUONS; muon_index = muon_index + 1) begin
+      if (update_s3[muon_index]) begin
         hit[muon_index][track_s3] <= track_valid_s3 && muon_valid[muon_index]
             && muon_distance_s3[muon_index*DR2_WIDTH+:DR2_WIDTH] <= {1'b0, muon_cut};
         distance[muon_index][track_s3] <= muon_distance_s3[muon_index*DR2_WIDTH+:CUT_WIDTH];
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // End of the event's search
+  // ---------------------------------------------------------------------------
+  // The search of a muon ends with its update of the last track, and the
+  // event resolves when the search of every muon has ended.
+  reg  [MUONS-1:0] searched;
+  wire [MUONS-1:0] search_end = update_s3 & {MUONS{last_s3}};
+  wire             resolve = &(searched | search_end);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      searched <= {MUONS{1'b0}};
+    end else if (resolve) begin
+      searched <= {MUONS{1'b0}};
+    end else begin
+      searched <= searched | search_end;
     end
   end
 
@@ -75,7 +102,7 @@ module fu_formal_link_muon_sva #(
       reference_track[muon] = {TRACK_INDEX_WIDTH{1'b0}};
       reference_distance[muon] = {CUT_WIDTH{1'b0}};
       for (track = 0; track < TRACK_SLOTS; track = track + 1) begin
-        if (recorded[track] && hit[muon][track]
+        if (recorded[muon][track] && hit[muon][track]
             && (!found[muon] || distance[muon][track] < reference_distance[muon])) begin
           found[muon] = 1'b1;
           reference_track[muon] = track[TRACK_INDEX_WIDTH-1:0];
@@ -122,8 +149,6 @@ module fu_formal_link_muon_sva #(
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  wire resolve = update_s3 && last_s3;
-
   a_best_so_far :
   assert property (@(posedge clk) disable iff (!rst_n) best_matches == {MUONS{1'b1}});
 
