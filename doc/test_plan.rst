@@ -239,6 +239,8 @@ The unit testbenches below run under ``make test-unit``. Their cases come from g
      - Equal dR2 between clusters that fu_link compares in different passes, hadronic em bits kept across passes, and two muons on one track, with random barrel and endcap events at full occupancy.
    * - link_reduced_random, link_reduced_mixed, link_reduced_directed, link_reduced_passes
      - The same cases at the linker parameters of ``syn/reduced.mk``, where three lanes run two passes of EM clusters and muons and two of hadronic clusters. Directed events name only the objects that the reduced build holds.
+   * - link_split_random, link_split_mixed, link_split_directed, link_split_passes
+     - The same cases at TRACKS 12, HADRONIC 8, EM 6, MUONS 3 and LINK_LANES 8, where muons 0 and 1 fill the first pass with the EM clusters and muon 2 the second. The passes event puts muons 0 and 2 at equal dR2 on one track, so the muons of different passes contend for it.
    * - puppi_random, puppi_mixed, puppi_directed
      - fu_puppi weights against the model, with random logistic tables, sparse events and pairs at chosen dR2.
    * - sort_random, sort_mixed, sort_directed

@@ -15,7 +15,7 @@ mkdir -p "$1"
 build_root=$(cd "$1" && pwd)
 build=$build_root/unit
 seed=${SEED:-1}
-units=" ${UNITS:-link link_reduced puppi sort ram} "
+units=" ${UNITS:-link link_reduced link_split puppi sort ram} "
 jobs=2
 passed=0
 failed=0
@@ -44,7 +44,7 @@ done
 # UNITS selects some of the testbenches, an unknown name fails
 for unit in $units; do
   case "$unit" in
-    link | link_reduced | puppi | sort | ram) ;;
+    link | link_reduced | link_split | puppi | sort | ram) ;;
     *) result "$unit" FAIL "unknown unit in UNITS" ;;
   esac
 done
@@ -53,19 +53,23 @@ done
 # Linker, PUPPI and sorter testbenches
 # -----------------------------------------------------------------------------
 # link_reduced runs the linker testbench at the linker parameters of the
-# reduced build in syn/reduced.mk.
+# reduced build in syn/reduced.mk. link_split runs it at a legal size where
+# the muons fall in two passes, which neither build has.
 reduced_sizes=$(sed -n 's/^FU_REDUCED_PARAMS *:= *//p' syn/reduced.mk 2>/dev/null)
+split_sizes="TRACKS 12 HADRONIC 8 EM 6 MUONS 3 LINK_LANES 8"
 
-for run in link link_reduced puppi sort; do
+for run in link link_reduced link_split puppi sort; do
   [[ "$units" == *" $run "* ]] || continue
-  unit=${run%_reduced}
+  unit=${run%_*}
   unit_build=$build/$run
   generator_sizes=()
   parameters=()
   mkdir -p "$unit_build/cases"
 
   if [ "$run" != "$unit" ]; then
-    set -- $reduced_sizes
+    run_sizes=$reduced_sizes
+    [ "$run" = link_split ] && run_sizes=$split_sizes
+    set -- $run_sizes
     while [ $# -ge 2 ]; do
       case "$1" in
         TRACKS | HADRONIC | EM | MUONS | LINK_LANES) parameters+=("-G$1=$2") ;;
@@ -76,7 +80,7 @@ for run in link link_reduced puppi sort; do
       result "${run}_parameters" FAIL "linker parameters not found in syn/reduced.mk"
       continue
     fi
-    generator_sizes=(--sizes "$reduced_sizes")
+    generator_sizes=(--sizes "$run_sizes")
   fi
 
   if ! python3 "dv/unit/$unit/gen_$unit.py" "${generator_sizes[@]}" "$unit_build/cases" \
