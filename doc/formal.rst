@@ -142,7 +142,7 @@ The proofs are listed below. Times are those of one run of ``dv/formal/run_forma
      - prove, k-induction, depth 8
      - pass
      - 175 s
-     - Events of more than 4 tracks, where fu_link sends 30. Muons that update in different passes, which fu_link has when a pass boundary falls between two muon lanes. The distances of fu_link_lane and the track match and result flags of fu_link. The proof runs at MUONS = 4 with every muon updated in one pass.
+     - Events of more than 4 tracks, where fu_link sends 30. Muons that update in different passes, which fu_link has when a pass boundary falls between two muon lanes. The link_split unit run checks them against the model, and fu_formal_link_muon_sva.sv checks them in a top-level run at such a size, which no make target runs. The distances of fu_link_lane and the track match and result flags of fu_link. The proof runs at MUONS = 4 with every muon updated in one pass.
    * - fu_link_muon_cover
      - fu_formal_link_muon.sv
      - For every muon, a loss of its best track to another muon and a tie between two of its hits are reached, and muon 0 keeps a track on a tie with another muon.
