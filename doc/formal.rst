@@ -142,7 +142,14 @@ The proofs are listed below. Times are those of one run of ``dv/formal/run_forma
      - prove, k-induction, depth 8
      - pass
      - 175 s
-     - Events of more than 4 tracks, where fu_link sends 30. Muons that update in different passes, which fu_link has when a pass boundary falls between two muon lanes. The link_split unit run checks them against the model, and fu_formal_link_muon_sva.sv checks them in a top-level run at such a size, which no make target runs. The distances of fu_link_lane and the track match and result flags of fu_link. The proof runs at MUONS = 4 with every muon updated in one pass.
+     - Events of more than 4 tracks, where fu_link sends 30. Muons that update in different passes, which fu_link has when a pass boundary falls between two muon lanes, and which fu_link_muon_split proves for one split. The distances of fu_link_lane and the track match and result flags of fu_link. The proof runs at MUONS = 4 with every muon updated in one pass.
+   * - fu_link_muon_split
+     - fu_formal_link_muon.sv
+     - The fu_link_muon properties with muons 0 and 1 updated in a first pass over the tracks and muons 2 and 3 in a second, as where a pass boundary of fu_link falls between muon lanes. The search of an event ends with the last track of the second pass.
+     - prove, k-induction, depth 8
+     - pass
+     - 25 s
+     - Other splits and more than two muon passes, which fu_link has with fewer lanes. The rest as for fu_link_muon.
    * - fu_link_muon_cover
      - fu_formal_link_muon.sv
      - For every muon, a loss of its best track to another muon and a tie between two of its hits are reached, and muon 0 keeps a track on a tie with another muon.
@@ -196,8 +203,8 @@ Each harness constrains only what the neighbouring units and the APB host guaran
      - Reset in the first cycle, then ``rst_n`` free. ``link_start`` at least 63 cycles apart and only out of reset. The configuration of both banks, the descriptor and the link results are free in every cycle, except that an event in the reserved mode carries no valid result, because fu_in masks its track link.
    * - fu_link_min_tree
      - Reset in the first cycle, then ``rst_n`` free. Valid bits and keys are free in every cycle. Keys are 14 bits and payloads 6 bits wide, as in fu_link.
-   * - fu_link_muon, fu_link_muon_cover
-     - Reset in the first cycle, then ``rst_n`` free, with no update in reset. Each event updates tracks 0 to 3 in index order with first on track 0 and last on track 3, gaps between updates are allowed, and the next event starts at least three cycles after the last update, where fu_link leaves more than 30. Track valid and the distances are free at every update. The muon valid bits and MUON_CUT are free and held within an event.
+   * - fu_link_muon, fu_link_muon_split, fu_link_muon_cover
+     - Reset in the first cycle, then ``rst_n`` free, with no update in reset. Each event updates tracks 0 to 3 in index order with first on track 0 and last on track 3, gaps between updates are allowed, and the next event starts at least three cycles after the last update, where fu_link leaves more than 30. Track valid and the distances are free at every update. The muon valid bits and MUON_CUT are free and held within an event. In fu_link_muon_split an event is two such passes, with any gap between them.
    * - fu_out_drop, fu_out_drop_cover
      - Reset in the first cycle only. The first sort start is in cycle 1. Before it the unit is idle and holds its reset state, apart from timers of empty slots that a start reloads, so a later first start only shifts the trace. Later sort starts at least 63 cycles apart, ``sort_count`` at most 2 and ``sort_index_valid`` as for the other fu_out proofs. Payloads and indices are zero, and the descriptor carries the close sequence number as its ID and a free bank. SLACK of each bank is free and held. ``out_tready`` is free.
 
@@ -214,7 +221,7 @@ The proofs leave the following to simulation. Each item is checked by the concur
 * fu_sort_block proves ordering and permutation for one-bit keys, and fu_sort_threshold carries them to key width 4, not to the full width of 23 bits. The two-block merge of fu_sort, its ordered key store and truncation to 32 are not proved.
 * fu_in_frame proves one link tracker alone. The close decision over five links, the older-ID discard and the close spacing of fu_in are not proved.
 * fu_esum_accumulate proves the track sums of fu_esum_accumulate alone, and fu_esum_filter the updates, clears and scan reads that fu_esum gives it. Every assumption of fu_esum_accumulate is a property of fu_esum_filter, so together they give the track sum of the datasheet at each scan read. The two proofs are joined by this argument, not by one run. The scan against the mode's cluster counts, the calibration and the neutral list are checked in simulation only.
-* fu_link_min_tree proves the trees of 1 to 8 and 20 inputs, and fu_link_muon the muon unit with events of 4 tracks. The lane distances, the pass combine across any number of passes, the result flags and the track read sequencer of fu_link are checked in simulation only.
+* fu_link_min_tree proves the trees of 1 to 8 and 20 inputs, and fu_link_muon the muon unit with events of 4 tracks, in one pass and in two. The lane distances, the pass combine across any number of passes, the result flags and the track read sequencer of fu_link are checked in simulation only.
 * fu_pv_vertex proves the vertex choice, the primary test, the keys and the reference list of fu_pv. Its charged payload store, the NO_VERTEX flag and the event strobes are checked in simulation only.
 * No proof covers fu_puppi.
 

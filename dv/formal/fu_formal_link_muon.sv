@@ -4,8 +4,9 @@
 // =============================================================================
 
 module fu_formal_link_muon #(
-    parameter MUONS  = 4,
-    parameter TRACKS = 4
+    parameter MUONS     = 4,
+    parameter TRACKS    = 4,
+    parameter LATE_MUON = MUONS
 ) (
     input wire                clk,
     input wire                rst_n,
@@ -22,6 +23,10 @@ module fu_formal_link_muon #(
 
   localparam [TRACK_INDEX_WIDTH-1:0] TRACK_LAST = TRACKS - 1;
   localparam GAP = 3;
+  localparam SPLIT = (LATE_MUON < MUONS) ? 1 : 0;
+  localparam [MUONS:0] EARLY_ONES = ({{MUONS{1'b0}}, 1'b1} << LATE_MUON) - 1'b1;
+  localparam [MUONS-1:0] EARLY_MASK = EARLY_ONES[MUONS-1:0];
+  localparam [MUONS-1:0] LATE_MASK = ~EARLY_MASK;
 
   // ---------------------------------------------------------------------------
   // Reset at the start
@@ -43,9 +48,12 @@ module fu_formal_link_muon #(
   // ---------------------------------------------------------------------------
   // One pass of fu_link updates tracks 0 to TRACKS - 1 in index order. Gaps
   // may fall between updates, and the next event starts at least three
-  // cycles after the last update, where fu_link leaves more than 30. Every
-  // muon updates in the same pass here, as at the full size.
+  // cycles after the last update, where fu_link leaves more than 30. Below
+  // LATE_MUON the muons update in the first pass, and from LATE_MUON on in a
+  // second pass, as where a pass boundary of fu_link falls between them. At
+  // the default LATE_MUON every muon updates in one pass, as at the full size.
   reg                          event_active;
+  reg                          late_pass;
   reg  [TRACK_INDEX_WIDTH-1:0] next_track;
   reg  [                  1:0] since_last;
   reg  [            MUONS-1:0] muon_valid_q;
@@ -54,18 +62,25 @@ module fu_formal_link_muon #(
   wire [TRACK_INDEX_WIDTH-1:0] track_s3 = event_active ? next_track : {TRACK_INDEX_WIDTH{1'b0}};
   wire                         first_s3 = (track_s3 == {TRACK_INDEX_WIDTH{1'b0}});
   wire                         last_s3 = (track_s3 == TRACK_LAST);
-  wire                         event_start = update_s3 & ~event_active;
-  wire                         event_end = update_s3 & last_s3;
+  wire [            MUONS-1:0] update_mask = late_pass ? LATE_MASK : EARLY_MASK;
+  wire [            MUONS-1:0] muon_update_s3 = {MUONS{update_s3}} & update_mask;
+  wire                         event_start = update_s3 & ~event_active & ~late_pass;
+  wire                         pass_end = update_s3 & last_s3;
+  wire                         event_end = pass_end & (late_pass | ~SPLIT[0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_active <= 1'b0;
+      late_pass    <= 1'b0;
       next_track   <= {TRACK_INDEX_WIDTH{1'b0}};
       since_last   <= GAP[1:0];
     end else begin
       if (update_s3) begin
         event_active <= ~last_s3;
         next_track   <= last_s3 ? {TRACK_INDEX_WIDTH{1'b0}} : track_s3 + 1'b1;
+      end
+      if (pass_end) begin
+        late_pass <= SPLIT[0] & ~late_pass;
       end
       if (event_end) begin
         since_last <= 2'd1;
@@ -83,7 +98,7 @@ module fu_formal_link_muon #(
   always @(*) begin
     assume (rst_n || !update_s3);
     assume (!event_start || since_last == GAP[1:0]);
-    if (event_active) begin
+    if (event_active || late_pass) begin
       assume (muon_valid == muon_valid_q);
       assume (muon_cut == muon_cut_q);
     end
@@ -100,7 +115,7 @@ module fu_formal_link_muon #(
   ) u_muon (
       .clk              (clk),
       .rst_n            (rst_n),
-      .update_s3        ({MUONS{update_s3}}),
+      .update_s3        (muon_update_s3),
       .track_valid_s3   (track_valid_s3),
       .first_s3         (first_s3),
       .last_s3          (last_s3),
@@ -117,7 +132,7 @@ module fu_formal_link_muon #(
   // ---------------------------------------------------------------------------
   // Every muon and track of the event is recorded as a hit (a valid track
   // within the muon cut) and its distance.
-  reg     [                TRACKS-1:0] recorded;
+  reg     [          MUONS*TRACKS-1:0] recorded;
   reg     [          MUONS*TRACKS-1:0] hit_q;
   reg     [MUONS*TRACKS*CUT_WIDTH-1:0] distance_q;
   reg     [                       1:0] resolve_delay;
@@ -126,21 +141,23 @@ module fu_formal_link_muon #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recorded      <= {TRACKS{1'b0}};
+      recorded      <= {(MUONS * TRACKS) {1'b0}};
       resolve_delay <= 2'd0;
     end else begin
       resolve_delay <= {resolve_delay[0], event_end};
-      if (event_start) begin
-        recorded <= {{(TRACKS - 1) {1'b0}}, 1'b1};
-      end else if (update_s3) begin
-        recorded[track_s3] <= 1'b1;
+      for (muon_index = 0; muon_index < MUONS; muon_index = muon_index + 1) begin
+        if (muon_update_s3[muon_index] && first_s3) begin
+          recorded[muon_index*TRACKS+:TRACKS] <= {{(TRACKS - 1) {1'b0}}, 1'b1};
+        end else if (muon_update_s3[muon_index]) begin
+          recorded[muon_index*TRACKS+track_s3] <= 1'b1;
+        end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (update_s3) begin
-      for (muon_index = 0; muon_index < MUONS; muon_index = muon_index + 1) begin
+    for (muon_index = 0; muon_index < MUONS; muon_index = muon_index + 1) begin
+      if (muon_update_s3[muon_index]) begin
         hit_q[muon_index*TRACKS+track_s3] <= track_valid_s3 & muon_valid[muon_index]
             & (muon_distance_s3[muon_index*DR2_WIDTH+:DR2_WIDTH] <= {1'b0, muon_cut});
         distance_q[(muon_index*TRACKS+track_s3)*CUT_WIDTH+:CUT_WIDTH] <=
@@ -169,7 +186,7 @@ module fu_formal_link_muon #(
   genvar track;
   generate
     for (muon = 0; muon < MUONS; muon = muon + 1) begin : g_reference
-      wire [TRACKS-1:0] hits = hit_q[muon*TRACKS+:TRACKS] & recorded;
+      wire [TRACKS-1:0] hits = hit_q[muon*TRACKS+:TRACKS] & recorded[muon*TRACKS+:TRACKS];
       reg found;
       reg [TRACK_INDEX_WIDTH-1:0] best;
       reg [CUT_WIDTH-1:0] best_distance;
@@ -287,11 +304,29 @@ module fu_formal_link_muon #(
       assert (linked_fresh
           || (muon_linked_valid == linked_valid_q && muon_linked_track == linked_track_q));
       a_stream_position : assert (!event_active || (next_track != 0 && next_track < TRACKS));
+      a_pass_position : assert (SPLIT[0] || !late_pass);
       c_kept_on_tie : cover (linked_fresh && muon_linked_valid[0] && (|g_muon[0].tied_with));
-      a_recorded :
-      assert (event_active ? recorded == recorded_expected[TRACKS-1:0]
-                           : (recorded == {TRACKS{1'b0}} || recorded == {TRACKS{1'b1}}));
     end
   end
+
+  // Muons of one pass record alike, and the muons of the first pass have
+  // recorded every track in the second
+  generate
+    for (muon = 0; muon < MUONS; muon = muon + 1) begin : g_recorded
+      localparam FIRST_OF_PASS = (muon < LATE_MUON) ? 0 : LATE_MUON;
+      wire [TRACKS-1:0] muon_recorded = recorded[muon*TRACKS+:TRACKS];
+      wire              in_pass = update_mask[muon];
+
+      always @(*) begin
+        if (!first_cycle && rst_n) begin
+          a_recorded :
+          assert ((event_active && in_pass) ? muon_recorded == recorded_expected[TRACKS-1:0]
+                  : (late_pass && !in_pass) ? muon_recorded == {TRACKS{1'b1}}
+                  : (muon_recorded == {TRACKS{1'b0}} || muon_recorded == {TRACKS{1'b1}}));
+          a_recorded_pass : assert (muon_recorded == recorded[FIRST_OF_PASS*TRACKS+:TRACKS]);
+        end
+      end
+    end
+  endgenerate
 
 endmodule
