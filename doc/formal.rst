@@ -148,7 +148,7 @@ The proofs are listed below. Times are those of one run of ``dv/formal/run_forma
      - The fu_link_muon properties with muons 0 and 1 updated in a first pass over the tracks and muons 2 and 3 in a second, as where a pass boundary of fu_link falls between muon lanes. The search of an event ends with the last track of the second pass.
      - prove, k-induction, depth 8
      - pass
-     - 25 s
+     - 51 s
      - Other splits and more than two muon passes, which fu_link has with fewer lanes. The rest as for fu_link_muon.
    * - fu_link_muon_cover
      - fu_formal_link_muon.sv
