@@ -15,7 +15,7 @@ mkdir -p "$1"
 build_root=$(cd "$1" && pwd)
 build=$build_root/unit
 seed=${SEED:-1}
-units=" ${UNITS:-link link_reduced puppi puppi_reduced sort sort_reduced ram} "
+units=" ${UNITS:-link link_reduced link_split puppi puppi_reduced sort sort_reduced ram} "
 jobs=2
 passed=0
 failed=0
@@ -44,7 +44,7 @@ done
 # UNITS selects some of the testbenches, an unknown name fails
 for unit in $units; do
   case "$unit" in
-    link | link_reduced | puppi | puppi_reduced | sort | sort_reduced | ram) ;;
+    link | link_reduced | link_split | puppi | puppi_reduced | sort | sort_reduced | ram) ;;
     *) result "$unit" FAIL "unknown unit in UNITS" ;;
   esac
 done
@@ -73,15 +73,25 @@ else
   done
 fi
 
-for run in link link_reduced puppi puppi_reduced sort sort_reduced; do
+# link_split runs the linker testbench at a legal size where the muons fall in
+# two passes, which neither build has.
+split_sizes="TRACKS 12 HADRONIC 8 EM 6 MUONS 3 LINK_LANES 8"
+
+for run in link link_reduced link_split puppi puppi_reduced sort sort_reduced; do
   [[ "$units" == *" $run "* ]] || continue
-  unit=${run%_reduced}
+  unit=${run%_*}
   unit_build=$build/$run
   generator_sizes=()
   parameters=()
   mkdir -p "$unit_build/cases"
 
-  if [ "$run" != "$unit" ]; then
+  if [ "$run" = link_split ]; then
+    read -ra words <<<"$split_sizes"
+    for ((index = 0; index + 1 < ${#words[@]}; index += 2)); do
+      parameters+=("-G${words[$index]}=${words[$((index + 1))]}")
+    done
+    generator_sizes=(--sizes "$split_sizes")
+  elif [ "$run" != "$unit" ]; then
     if [ -n "$reduced_problem" ]; then
       result "${run}_parameters" FAIL "$reduced_problem"
       continue
