@@ -186,10 +186,10 @@ module fu_vtx_hist (
     for (bank = 0; bank < VTX_BANKS; bank = bank + 1) begin : g_bank
       localparam BANK_INDEX = bank;
 
-      reg [VTX_HIST_WORDS-1:0] touched;
+      reg [VTX_HIST_WORDS-1:0] clean;
       reg saturate;
-      reg rmw_touched;
-      reg merge_touched;
+      reg rmw_clean;
+      reg merge_clean;
 
       wire bank_fill = (in_fill_bank == BANK_INDEX);
       wire bank_clear = clear_h0 & bank_fill;
@@ -213,27 +213,39 @@ module fu_vtx_hist (
                               & word_column_h1[word%WORD_COLUMNS];
       end
 
-      // A cancelled write never sets a bit, so the clear needs no priority.
+      // The bits are held inverted as clean bits. The flop of the library has
+      // only an inverted output, and the inverted sense removes an inverter per
+      // bit. A cancelled write never clears a bit, so the clear needs no
+      // priority.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          touched  <= {VTX_HIST_WORDS{1'b0}};
+          clean <= {VTX_HIST_WORDS{1'b1}};
+        end else begin
+          clean <= (clean | {VTX_HIST_WORDS{bank_clear}}) & ~bank_set;
+        end
+      end
+
+      wire [VTX_HIST_WORDS-1:0] touched = ~clean;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
           saturate <= 1'b0;
         end else begin
-          touched  <= (touched & {VTX_HIST_WORDS{~bank_clear}}) | bank_set;
           saturate <= (saturate & ~bank_clear) | (saturated_h1 & bank_write);
         end
       end
 
-      // The touched bit of the word read is registered with the read. The
-      // edge that ends the read cannot change it for a track, because a write
-      // of the same word is a hit and a clear comes with a header.
+      // The touched bit of the word read is registered with the read, held
+      // inverted like the bank's bits. The edge that ends the read cannot
+      // change it for a track, because a write of the same word is a hit and a
+      // clear comes with a header.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          rmw_touched   <= 1'b0;
-          merge_touched <= 1'b0;
+          rmw_clean   <= 1'b1;
+          merge_clean <= 1'b1;
         end else begin
-          rmw_touched   <= bank_rmw_read & bank_touched[bank][bank_read_address];
-          merge_touched <= bank_merge_read & bank_touched[bank][bank_read_address];
+          rmw_clean   <= ~(bank_rmw_read & bank_touched[bank][bank_read_address]);
+          merge_clean <= ~(bank_merge_read & bank_touched[bank][bank_read_address]);
         end
       end
 
@@ -253,8 +265,8 @@ module fu_vtx_hist (
       );
 
       assign bank_touched[bank]    = touched;
-      assign rmw_touched_h1[bank]  = rmw_touched;
-      assign merge_touched_q[bank] = merge_touched;
+      assign rmw_touched_h1[bank]  = ~rmw_clean;
+      assign merge_touched_q[bank] = ~merge_clean;
       assign hist_saturate[bank]   = saturate;
     end
   endgenerate
