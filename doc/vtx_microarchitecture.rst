@@ -199,7 +199,7 @@ The forwarding register and the fields of the track in H1 load in every cycle, w
 
 Every bank has 52 touched bits and one saturation flag in flops. The flops hold the touched bits inverted, as clean bits reset to one, because the library's flop with asynchronous reset has only an inverted output and the inverted sense lets synthesis leave out most of the inverters behind it. A write sets the touched bit of its word through a row and column decode of the word (seven rows of eight words). A header in H0 clears the touched bits and the flag of the bank ``in_fill_bank`` with the edge ending H0. A track of the same bank in H1 in that cycle belongs to the frame that the header ends, and its write, touched bit and flag are dropped. A dropped write sets no touched bit, so the clear needs no priority over the set. A track of the other bank lands, because the accept edge flipped the bank between the two frames. No track of the old frame can follow its header, and no track is in H1 in the cycle after a header, so the forwarding register needs no clear.
 
-The merge reads through the read port of the bank that it names. By the schedule it never reads the fill bank, so the read address of a bank is the track's word while the bank is filled and the merge word otherwise. Each bank looks up the touched bit at its read address and registers it with the read, once as a track read and once as a merge read. The edge that ends a track's read cannot change that bit, because a write of the same word is a hit and a clear comes only with a header. In the next cycle these four bits select the RAM data with the touched mask applied, so each port takes the AND-OR of the two banks and an untouched word gives zero. The base word is the OR of that track read and the forwarding register, which never both apply, and ``hist_read_data`` is the merge read, zero in a cycle after no merge read. Every use of RAM data is in the cycle after its read, so the unit does not rely on the read data holding. The registers of one instance are listed below.
+The merge reads through the read port of the bank that it names. By the schedule it never reads the fill bank, so the read address of a bank is the track's word while the bank is filled and the merge word otherwise. Each bank looks up the touched bit at its read address and registers it inverted with the read, once as a track read and once as a merge read. The edge that ends a track's read cannot change that bit, because a write of the same word is a hit and a clear comes only with a header. In the next cycle these four bits select the RAM data with the touched mask applied, so each port takes the AND-OR of the two banks and an untouched word gives zero. The base word is the OR of that track read and the forwarding register, which never both apply, and ``hist_read_data`` is the merge read, zero in a cycle after no merge read. Every use of RAM data is in the cycle after its read, so the unit does not rely on the read data holding. The registers of one instance are listed below.
 
 ==================================================== ====
 Registers                                            Bits
@@ -208,7 +208,7 @@ Touched bits of two banks, held as clean bits       104
 Saturation flags                                     2
 H1 track (valid, forward, bank, word, lane, weight)  25
 Forwarding word                                      60
-Touched bits of the reads, two per bank              4
+Touched bits of the reads, two per bank, inverted    4
 Total                                                195
 ==================================================== ====
 
