@@ -213,10 +213,10 @@ module fu_vtx_hist (
                               & word_column_h1[word%WORD_COLUMNS];
       end
 
-      // The bits are held inverted as clean bits. The flop of the library has
-      // only an inverted output, and the inverted sense removes an inverter per
-      // bit. A cancelled write never clears a bit, so the clear needs no
-      // priority.
+      // The bits are held inverted as clean bits. The library's flop with
+      // reset has only an inverted output, and the inverted sense lets
+      // synthesis drop the inverter behind it. A cancelled write never clears
+      // a bit, so the clear needs no priority.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           clean <= {VTX_HIST_WORDS{1'b1}};
