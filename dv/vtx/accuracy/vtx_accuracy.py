@@ -11,6 +11,7 @@
 
 import argparse
 import os
+import re
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -24,6 +25,7 @@ from fu_log_check import BIT, HEX16, decode_line  # noqa: E402
 TARGET_PERCENT = 99.0
 MISS_LIST_LIMIT = 200
 HARD_SCATTER_MATCH = 10.0
+CHECK_PASSED = re.compile(r": check: [1-9][0-9]* passed, 0 failed$")
 
 
 def signed10(value):
@@ -209,7 +211,17 @@ def report(samples, folder, mode, check_lines):
         lines.append("")
         lines.append("Problems:")
         lines += ["  FAIL " + problem for problem in problems]
-    met = total.vertices > 0 and total.percent() >= TARGET_PERCENT and not problems
+    # The run also needs every sample's bit-exact check to have passed
+    check_failures = [line for line in check_lines if not CHECK_PASSED.search(line)]
+    if check_failures:
+        lines.append("")
+        lines.append("Bit-exact checks that did not pass:")
+        lines += ["  FAIL " + line for line in check_failures]
+    if mode == "rtl" and len(check_lines) != len(samples):
+        lines.append("")
+        lines.append("FAIL %d bit-exact check lines for %d samples" % (len(check_lines), len(samples)))
+        check_failures.append("count")
+    met = total.vertices > 0 and total.percent() >= TARGET_PERCENT and not problems and not check_failures
     lines.append("")
     lines.append("accuracy %s: %d of %d vertices within %.0f LSB, %.3f%%, target %.1f%%: %s" % (
         mode, total.within, total.vertices, vtx_float_model.TOLERANCE_LSB, total.percent(), TARGET_PERCENT,
