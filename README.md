@@ -76,9 +76,9 @@ It runs ``make lint elab test coverage formal mutants`` for the correlator and f
 |---|---|
 | lint | Verilator -Wall and slang on the correlator's full-size and reduced builds and on the vertex finder |
 | elab | Yosys read_slang on both tops, checks for latches, loops, undriven and multiply driven nets |
-| test | Both blocks' model self-tests, unit testbenches, top-level suites (the correlator's at full and at reduced size), accuracy and throughput runs, and the vertex finder's two-mode test |
+| test | Both blocks' model self-tests, unit testbenches (the correlator's linker, PUPPI and sorter also at the reduced size), top-level suites (the correlator's at full and at reduced size), accuracy and throughput runs, and the vertex finder's two-mode test |
 | test-top | The correlator suite of dv/tests/tests.list against its bit-exact model, JOBS tests at a time |
-| test-reduced | The same suite at the reduced size of the layout build (TRACKS 8, HADRONIC 6, EM 4, MUONS 2) |
+| test-reduced | The same suite at the reduced size of ``syn/reduced.mk``, against the model built for the same parameters, with each test that cannot apply skipped and named |
 | accuracy | PUPPI weights of the RTL against the NumPy float model on pile-up samples |
 | throughput | 10,000 back-to-back correlator events, every one compared with the model, latency measured |
 | coverage | Line and branch coverage of both blocks' RTL over their suites, and the test plans' cover points |
@@ -90,9 +90,10 @@ It runs ``make lint elab test coverage formal mutants`` for the correlator and f
 | vtx-accuracy | Vertex centroids of the RTL against the NumPy float model on pile-up samples |
 | vtx-throughput | 10,000 generated vertex finder events at one close every 63 cycles in one stream from one reset, every one compared with the model, latency measured |
 | synth, vtx-synth | Yosys synthesis for ASAP7 with RAM macros, and slow-corner timing with OpenSTA (not run in CI) |
-| pnr | The layout flow's synthesis of the reduced fu_top, then the correlator units one by one with routing, router DRC and two-corner slack checks (not run in CI) |
+| pnr | The reduced fu_top of ``syn/reduced.mk`` through the layout flow whole, with routing, router DRC and two-corner slack checks (not run in CI) |
+| pnr-units | The correlator units one by one at full size through the layout flow with the same checks (not run in CI) |
 | vtx-pnr | The vertex finder's reduced build through the layout flow with the same checks (not run in CI) |
-| gate | The project's sequential cell models against the platform's, then the correlator's reduced netlist in one top-level test against the model, and its control outputs through reset from X in Icarus (not run in CI) |
+| gate | The project's sequential cell models against the platform's, then the routed netlist of ``make pnr`` in one top-level test at the reduced size against the model, and its control outputs through reset from X in Icarus (not run in CI) |
 
 ## Features that work
 
@@ -100,16 +101,17 @@ Correlator:
 
 * Barrel, endcap and forward modes, and header-only mode 3, switched per event at the full rate.
 * Input framing with the header marker, range and span checks, phi wrap, overlap tagging, the pending-frame close rule and every input error of the error table.
-* Linking with 20 dR² lanes in two passes, muon arbitration, saturating cluster sums, calibration by gain table, neutral truncation by rank, vertex association by eta band.
-* PUPPI weights from 16 pair units with a reciprocal table, a 24-bit saturating sum, a log2 table and a per-mode logistic table indexed to the nearest step.
-* Sorting and merge-truncate to 32 candidates, end-aligned output at a fixed latency, the SLACK drop rule and OUTPUT_STALL.
+* Linking with LINK_LANES dR² lanes (20 at the full size, two passes) in as many passes as the clusters and muons need before a fixed ``link_start``, muon arbitration, saturating cluster sums, calibration by gain table, neutral truncation by rank, vertex association by eta band.
+* PUPPI weights of 2 x PAIR_UNITS kept neutrals from PAIR_UNITS pair units (16 at the full size) with a reciprocal table, a 24-bit saturating sum, a log2 table and a per-mode logistic table indexed to the nearest step.
+* Sorting in folded bitonic blocks sized from TRACKS and PAIR_UNITS (16 keys at the full size) and merge-truncate to CANDIDATES candidates (32 at the full size), end-aligned output at a fixed latency, the SLACK drop rule and OUTPUT_STALL.
 * APB registers with every response from flops (writes and register reads take one wait state, table reads two), two configuration banks, bank swap at an event boundary, busy tracking, sticky status with the exact edge of every change, interrupt and counters, and a C register header.
+* Build parameters for the object counts, pair units, link lanes and candidates, with the same ports, registers and latency at every legal set, and elaboration stopped at a named missing module for a set outside the datasheet's ranges or one that a unit cannot serve at the fixed schedule.
 
 Vertex finder:
 
 * Framing of 18 track links with the correlator's rules, the newest pending ID by a fixed tree, range and capacity checks, track selection by quality and pT, weights capped by PT_CAP.
 * Per-link two-bank partial histograms in fakeregfile_64x64 macros with forwarding, touched bits and saturation, a bank flip at every accepted close, and a header clear that cancels its own bank's writes in flight.
-* Lockstep merge of the 18 partial histograms, window sums for W of 1 to 4, the peak rule with neighbours at distances 1 to W, a running top two with ties to the lower position.
+* Lockstep merge of the 18 partial histograms in carry-save trees with one carry-propagate adder a bin, window sums for W of 1 to 4, the peak rule with neighbours at distances 1 to W, 20 shared comparators for the peak tests, a running top two with ties to the lower position.
 * Centroids by a generated reciprocal table and a multiply, bit-exact to the datasheet's integer rule.
 * Vertex frames on three output links at a fixed latency of 84 cycles, each link with its own mode, accepted by the correlator's vertex link unchanged.
 * APB registers with every response from flops and one wait state on every transfer, staged configuration and COMMIT at an accepted close or while idle, status, sticky bits with interrupt enables, event and discard counters, the last event's vertices, and a C register header.
