@@ -43,10 +43,6 @@ localparam VTX_HIST_WORD_WIDTH     = VTX_LANES * VTX_PARTIAL_WIDTH;
 localparam VTX_WEIGHT_WIDTH        = 15;
 localparam VTX_BANKS               = 2;
 
-// Bin to word is (b * 205) >> 10, exact for every b below 1,024.
-localparam VTX_WORD_MULTIPLIER     = 205;
-localparam VTX_WORD_SHIFT          = 10;
-
 // -----------------------------------------------------------------------------
 // Merge, peak and centroid
 // -----------------------------------------------------------------------------
