@@ -189,4 +189,5 @@ Vertex finder:
 * The accuracy target is loose for this arithmetic. The largest difference from the float model is 0.507 LSB, so the 1 LSB target only catches gross faults, and exactness rests on the bit-exact checks of the suite, the accuracy run and the throughput run.
 * Line coverage counts only statements, and most of the RTL is continuous assignments, which Verilator does not count, so the 100% says less than it seems. Coverage excludes nine default arms of the generated reciprocal table, with their reasons in dv/vtx/coverage/exclusions.txt. The constant phase function of ``rtl/include/fu_vtx_phase.vh`` runs only at elaboration and is not counted, like every include file.
 * Mutant v20 (the reset value of the merge read bank) is waived, argued from the RTL and not proved, because an eqy partition starts from any register state.
+* Mutant v33 (the reset value of the histogram's forwarding flag) is waived, argued from the RTL and not proved. Mutant v34 (the last window position 256 - W computed as W - 256) survives and is neither proved nor waived, because the table already has two waivers, so ``make vtx-mutants`` exits non-zero. It changes a result only with a nonzero bin 256 to 259 or a WINDOW above 4, which the design never has, as argued in dv/vtx/mutants/README.rst. Both rows were drawn after the last full run of the table and were run on their own.
 * Formal proofs cover the read-modify-write forwarding of one fu_vtx_hist and the bank ownership of fu_vtx_in, two or five fu_vtx_hist and fu_vtx_merge. The merge adder trees, the peak search, the centroid, the output framing and the staging and commit rules of fu_vtx_csr are checked in simulation only. The RAM macro path is proved only through the flop build of the wrapper.
