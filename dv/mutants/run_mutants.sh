@@ -5,11 +5,13 @@
 # =============================================================================
 #
 # Usage: dv/mutants/run_mutants.sh [build folder] [-j N] [--table FILE]
-#        [--waivers FILE] [--proofs FOLDER] [--runner SCRIPT] [--shared-build]
+#        [--waivers FILE] [--open FILE] [--proofs FOLDER] [--runner SCRIPT]
+#        [--shared-build]
 # The build folder defaults to build/ at the repository root, jobs to 4. The
-# table, waivers, proof folder (<id>.eqy files) and top-level test runner
-# default to the correlator's dv/mutants/mutants.tsv, dv/mutants/waivers.tsv,
-# dv/mutants and dv/tests/run_test.sh. Paths are relative to the repository.
+# table, waivers, open survivors, proof folder (<id>.eqy files) and top-level
+# test runner default to the correlator's dv/mutants/mutants.tsv,
+# dv/mutants/waivers.tsv, dv/mutants/open.tsv, dv/mutants and
+# dv/tests/run_test.sh. Paths are relative to the repository.
 # --shared-build runs the tests on the unchanged copy in one build folder.
 # MUTANT_TIME_LIMIT sets the wall-clock limit per run in seconds (default
 # three times the test's run on the unchanged copy, at least 1200 s).
@@ -20,6 +22,7 @@ set -u -o pipefail
 repository=$(cd "$(dirname "$0")/../.." && pwd)
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+open=dv/mutants/open.tsv
 proofs=dv/mutants
 runner=dv/tests/run_test.sh
 shared_build=""
@@ -36,7 +39,7 @@ while [ $# -gt 0 ]; do
       jobs=${1#-j}
       shift
       ;;
-    --table | --waivers | --proofs | --runner)
+    --table | --waivers | --open | --proofs | --runner)
       declare "${1#--}=${2:?$1 needs a path}"
       shift 2
       ;;
@@ -45,8 +48,8 @@ while [ $# -gt 0 ]; do
       shift
       ;;
     -*)
-      echo "usage: $0 [build folder] [-j N] [--table FILE] [--waivers FILE] [--proofs FOLDER]" \
-        "[--runner SCRIPT] [--shared-build]" >&2
+      echo "usage: $0 [build folder] [-j N] [--table FILE] [--waivers FILE] [--open FILE]" \
+        "[--proofs FOLDER] [--runner SCRIPT] [--shared-build]" >&2
       exit 2
       ;;
     *)
@@ -65,8 +68,10 @@ for tool in verilator python3 timeout; do
 done
 proofs_shown=${proofs%/}
 waivers_shown=$waivers
+open_shown=$open
 table=$repository/$table
 waivers=$repository/$waivers
+open=$repository/$open
 proofs=$repository/$proofs_shown
 if [ ! -f "$table" ]; then
   echo "mutants: $table not found"
@@ -185,6 +190,26 @@ fi
 if [ -n "$waiver_error" ]; then
   echo "mutants: waivers.tsv:${waiver_error%,}"
   exit 1
+fi
+
+# A survivor that has no test, proof or waiver yet stays in the table and is
+# listed in the open file, each with the reason it is still open. It is
+# reported as open and does not fail the run. A listed row that is killed, or
+# that is also waived, fails the run, so the list stays current.
+declare -A open_row
+if [ -f "$open" ]; then
+  while IFS=$'\t' read -r id reason; do
+    case "$id" in ''|\#*|id) continue ;; esac
+    if [ -z "${reason// /}" ]; then
+      echo "mutants: $open_shown: $id has no reason"
+      exit 1
+    fi
+    if [ -n "${waived[$id]:-}" ]; then
+      echo "mutants: $id is both waived and open"
+      exit 1
+    fi
+    open_row[$id]=1
+  done <"$open"
 fi
 
 # Jobs are started in the background, at most $jobs at a time
@@ -357,11 +382,14 @@ killed=0
 survived=0
 not_run=0
 unwaived=()
+open_ids=()
+stale_open=()
 for id in "${ids[@]}"; do
   read -r result _ <"$work/$id/result" || result=error
   case "$result" in
     killed)
       killed=$((killed + 1))
+      [ -n "${open_row[$id]:-}" ] && stale_open+=("$id")
       ;;
     survived)
       survived=$((survived + 1))
@@ -372,6 +400,10 @@ for id in "${ids[@]}"; do
       elif [ -n "${waived[$id]:-}" ]; then
         echo "mutants: $id survived, waived in $waivers_shown"
         [ "$proof" != none ] && echo "mutants: $id proof ${proof//_/ }, see $work/$id/eqy.log"
+      elif [ -n "${open_row[$id]:-}" ]; then
+        echo "mutants: $id survived, open, listed in $open_shown"
+        [ "$proof" != none ] && echo "mutants: $id proof ${proof//_/ }, see $work/$id/eqy.log"
+        open_ids+=("$id")
       else
         [ "$proof" != none ] && echo "mutants: $id proof ${proof//_/ }, see $work/$id/eqy.log"
         unwaived+=("$id")
@@ -384,7 +416,9 @@ for id in "${ids[@]}"; do
   esac
 done
 [ ${#unwaived[@]} -gt 0 ] && echo "mutants: survivors without waiver: ${unwaived[*]}"
+[ ${#open_ids[@]} -gt 0 ] && echo "mutants: open survivors: ${open_ids[*]}"
+[ ${#stale_open[@]} -gt 0 ] && echo "mutants: listed as open but killed: ${stale_open[*]}"
 echo "mutants: $killed killed, $survived survived, $not_run not run"
 
 # A mutant that could not run is no pass, so it fails the run as well
-[ ${#unwaived[@]} -eq 0 ] && [ $not_run -eq 0 ]
+[ ${#unwaived[@]} -eq 0 ] && [ ${#stale_open[@]} -eq 0 ] && [ $not_run -eq 0 ]

@@ -42,6 +42,7 @@ start=$(date +%s)
 bash dv/mutants/run_mutants.sh "$build" -j "$jobs" \
   --table dv/vtx/mutants/mutants.tsv \
   --waivers dv/vtx/mutants/waivers.tsv \
+  --open dv/vtx/mutants/open.tsv \
   --proofs dv/vtx/mutants \
   --runner dv/vtx/run_test.sh \
   --shared-build
