@@ -124,9 +124,9 @@ Correlator:
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
-| Events checked bit-exact at one close every 63 cycles | @THROUGHPUT@ | 10,000 | throughput |
-| Latency from last input word to last output word | @LATENCY@ | one value, at most 300 | throughput |
-| PUPPI weights within 2/256 of the NumPy float model | @ACCURACY@ | at least 99% of neutrals | accuracy |
+| Events checked bit-exact at one close every 63 cycles | 10,000 of 10,000 | 10,000 | throughput |
+| Latency from last input word to last output word | 296 cycles on every event and mode | one value, at most 300 | throughput |
+| PUPPI weights within 2/256 of the NumPy float model | 100.0% of 5,987 emitted neutrals in 600 pile-up events, no miss | at least 99% of neutrals | accuracy |
 | Synthesized cells, flattened, macros excluded | 114,705 | under 120,000 | synth |
 | Flip-flops, flattened | 12,836 | under 25,000 | synth |
 | Cells with unit boundaries kept | 120,924 (fu_puppi 54,908, fu_link 19,743, fu_sort 18,282, fu_in 9,006, fu_csr 8,845, fu_esum 6,130, fu_pv 2,077, fu_out 1,906) | not judged | synth |
@@ -140,9 +140,9 @@ Correlator:
 | Slack of those layouts at 425 MHz, slow (WC) and fast (BC) corners | fu_in setup +799.1 ps WC and +1,300.4 ps BC, hold +52.6 ps WC and +13.5 ps BC. fu_out setup +865.5 ps WC and +1,039.1 ps BC, hold +21.6 ps WC and +15.0 ps BC. fu_pv setup +1,133.6 ps WC and +1,400.0 ps BC, hold +11.2 ps WC and +1.9 ps BC. fu_esum setup +679.8 ps WC and +1,290.6 ps BC, hold +41.8 ps WC and +15.5 ps BC | 0 or more | pnr-units |
 | Sequential cell models of the gate run against the platform's models in Icarus | equal in all 1,919,847 known values of 40,000 samples, in the last run of ``make gate``, before this RTL | every value equal | gate |
 | Routed netlist of the reduced fu_top in one top-level test and through reset from X | not run, because ``make pnr`` has no routed netlist yet | one test passes, every control output known | gate |
-| Line and branch coverage of the RTL, exclusions with reasons | @COV@ | 90% | coverage |
-| Formal proofs and covers | @FORMAL@ | | formal |
-| Mutants | @MUTANTS@ | every mutant killed or proved equivalent, at most two waived | mutants |
+| Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 1,840 lines, 100.0% of 968 branch arms, all 81 cover points hit | 90% | coverage |
+| Formal proofs and covers | 21 of 21 pass: 15 proofs unbounded or by induction, 2 bounded (depths 10 and 28), 4 cover runs | | formal |
+| Mutants | 28 killed, 1 proved equivalent by eqy (m22), 1 waived with its reason (m16), 0 not run | every mutant killed or proved equivalent, at most two waived | mutants |
 
 Vertex finder:
 
@@ -163,7 +163,7 @@ Vertex finder:
 | Formal proofs and covers | 5 of 5 pass: read-modify-write forwarding by induction, bank ownership unbounded at 2 and 5 links, 2 cover runs | | vtx-formal |
 | Mutants | 27 killed, 2 waived with their reasons (v20, v33), 1 open (v34, see the known issues), 0 not run. Missed | every mutant killed or proved equivalent, at most two waived | vtx-mutants |
 
-@CHECK_TIME@
+``make check`` took about 3,660 s on 8 cores in the last run (``.ci/run`` on a clean clone), with the vertex finder's layout and for its first 45 minutes the correlator's layout running beside it. Its only failure was the vertex finder's mutant v34, which the open list of ``dv/vtx/mutants/open.tsv`` now reports as open, and that change was checked by a run of v34 alone. In that run the vertex finder's mutants took 1,739 s with 4 jobs, and the correlator's proofs 502 s and the vertex finder's 170 s of wall time with up to 4 proofs at a time.
 
 The correlator's full size is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here. Every unit scales with the top's parameters, and the build that is placed and routed is the reduced fu_top of ``syn/reduced.mk``, with TRACKS 8, HADRONIC 6, EM 4, MUONS 2, PAIR_UNITS 2, LINK_LANES 3 and CANDIDATES 8. The Makefile's lint and reduced suite, the layout configuration ``syn/orfs/config.mk`` and ``make gate`` all read that file. At that size an event meets a kept-neutral limit of 4 and 8 candidates, so both truncations occur, and the latency is 296 cycles as at the full size. ``make pnr`` lays it out whole from ``syn/orfs/config.mk`` and the SDC ``syn/fu_constraints.sdc``, which the vertex finder shares. Hold is repaired to a margin of 20 ps (HOLD_SLACK_MARGIN), because without it a routed fu_out once ended at -0.03 ps of hold slack at the slow corner. ``make pnr-units`` lays out single units at full size from the same files, with ``FU_PNR_UNIT`` naming the unit. The vertex finder is past 40,000 cells too, so ``syn/orfs/vtx_config.mk`` lays out a build with 4 of the 18 track links and every other size unchanged.
 
