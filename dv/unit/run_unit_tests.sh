@@ -53,29 +53,35 @@ done
 # Linker, PUPPI and sorter testbenches
 # -----------------------------------------------------------------------------
 # A reduced run builds the testbench and writes its cases at the values that
-# syn/reduced.mk gives for the parameters of its unit.
-declare -A reduced_names=(
+# syn/reduced.mk gives for the parameters of its unit. link_split runs the
+# linker testbench at a legal size where the muons fall in two passes, which
+# neither build has.
+declare -A run_names=(
   [link]="TRACKS HADRONIC EM MUONS LINK_LANES"
   [puppi]="TRACKS HADRONIC EM PAIR_UNITS"
   [sort]="TRACKS PAIR_UNITS CANDIDATES"
 )
 declare -A reduced_values=()
+declare -A split_values=()
+
+# Name and value pairs into an associative array, empty when they are no pairs
+read_pairs() {
+  local -n pairs=$1
+  local words index
+  read -ra words <<<"$2"
+  [ $((${#words[@]} % 2)) -eq 0 ] || return 1
+  for ((index = 0; index + 1 < ${#words[@]}; index += 2)); do
+    pairs[${words[$index]}]=${words[$((index + 1))]}
+  done
+}
+
 reduced_problem=""
 if [ ! -f syn/reduced.mk ]; then
   reduced_problem="syn/reduced.mk is missing"
-else
-  read -ra words <<<"$(sed -n 's/^FU_REDUCED_PARAMS *:= *//p' syn/reduced.mk)"
-  if [ $((${#words[@]} % 2)) -ne 0 ]; then
-    reduced_problem="FU_REDUCED_PARAMS in syn/reduced.mk is not name and value pairs"
-  fi
-  for ((index = 0; index + 1 < ${#words[@]}; index += 2)); do
-    reduced_values[${words[$index]}]=${words[$((index + 1))]}
-  done
+elif ! read_pairs reduced_values "$(sed -n 's/^FU_REDUCED_PARAMS *:= *//p' syn/reduced.mk)"; then
+  reduced_problem="FU_REDUCED_PARAMS in syn/reduced.mk is not name and value pairs"
 fi
-
-# link_split runs the linker testbench at a legal size where the muons fall in
-# two passes, which neither build has.
-split_sizes="TRACKS 12 HADRONIC 8 EM 6 MUONS 3 LINK_LANES 8"
+read_pairs split_values "TRACKS 12 HADRONIC 8 EM 6 MUONS 3 LINK_LANES 8"
 
 for run in link link_reduced link_split puppi puppi_reduced sort sort_reduced; do
   [[ "$units" == *" $run "* ]] || continue
@@ -85,21 +91,22 @@ for run in link link_reduced link_split puppi puppi_reduced sort sort_reduced; d
   parameters=()
   mkdir -p "$unit_build/cases"
 
-  if [ "$run" = link_split ]; then
-    read -ra words <<<"$split_sizes"
-    for ((index = 0; index + 1 < ${#words[@]}; index += 2)); do
-      parameters+=("-G${words[$index]}=${words[$((index + 1))]}")
-    done
-    generator_sizes=(--sizes "$split_sizes")
-  elif [ "$run" != "$unit" ]; then
-    if [ -n "$reduced_problem" ]; then
-      result "${run}_parameters" FAIL "$reduced_problem"
-      continue
+  if [ "$run" != "$unit" ]; then
+    if [ "$run" = link_split ]; then
+      declare -n values=split_values
+      source_name="the split size"
+    else
+      declare -n values=reduced_values
+      source_name=syn/reduced.mk
+      if [ -n "$reduced_problem" ]; then
+        result "${run}_parameters" FAIL "$reduced_problem"
+        continue
+      fi
     fi
     missing=""
     sizes=""
-    for name in ${reduced_names[$unit]}; do
-      value=${reduced_values[$name]:-}
+    for name in ${run_names[$unit]}; do
+      value=${values[$name]:-}
       if [[ "$value" =~ ^[0-9]+$ ]]; then
         parameters+=("-G$name=$value")
         sizes="$sizes $name $value"
@@ -107,8 +114,9 @@ for run in link link_reduced link_split puppi puppi_reduced sort sort_reduced; d
         missing="$missing $name"
       fi
     done
+    unset -n values
     if [ -n "$missing" ]; then
-      result "${run}_parameters" FAIL "no whole-number value in syn/reduced.mk for$missing"
+      result "${run}_parameters" FAIL "no whole-number value in $source_name for$missing"
       continue
     fi
     generator_sizes=(--sizes "${sizes# }")

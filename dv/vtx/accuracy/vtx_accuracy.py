@@ -217,11 +217,12 @@ def report(samples, folder, mode, check_lines):
         lines.append("")
         lines.append("Bit-exact checks that did not pass:")
         lines += ["  FAIL " + line for line in check_failures]
-    if mode == "rtl" and len(check_lines) != len(samples):
+    checks_counted = mode != "rtl" or len(check_lines) == len(samples)
+    if not checks_counted:
         lines.append("")
         lines.append("FAIL %d bit-exact check lines for %d samples" % (len(check_lines), len(samples)))
-        check_failures.append("count")
-    met = total.vertices > 0 and total.percent() >= TARGET_PERCENT and not problems and not check_failures
+    met = (total.vertices > 0 and total.percent() >= TARGET_PERCENT and not problems and not check_failures
+           and checks_counted)
     lines.append("")
     lines.append("accuracy %s: %d of %d vertices within %.0f LSB, %.3f%%, target %.1f%%: %s" % (
         mode, total.within, total.vertices, vtx_float_model.TOLERANCE_LSB, total.percent(), TARGET_PERCENT,
