@@ -82,13 +82,13 @@ P3    t + 3     ``in_hist_*`` with the word and lane of the bin
 
 The range test (reserved bits 62:50, and eta, phi or z0 equal to 10'h200) and the bin b = (z0 + 512) >> 2 are formed from the port word ahead of the input register, so each link stores one range flag and eight bin bits in place of 43 field bits. The bin is the sign-inverted top eight bits of z0 and needs no adder. Header words share the pT bits of the register for their event ID. Only the valid bits of the input register are reset, so words sampled while ``rst_n`` is low are never framed.
 
-Each link has a frame tracker (``fu_vtx_in_frame``) with an open and a pending bit, the event ID, a kept-word count of six bits and the CAPACITY and RANGE flags of its frame. A close, an older-ID discard or a flush takes the pending frame with the same edge that frames the P1 word of the link. The P1 word therefore sees the link without a frame, so a header framed in C + 2 opens a new frame and is no replacement. ``csr_enable_set`` flushes every tracker and the P1 word of its cycle raises nothing.
+Each link has a frame tracker (``fu_vtx_in_frame``) with an open and a pending bit, the event ID, a kept-word count of six bits and the CAPACITY and RANGE flags of its frame. The event ID register has no reset, because it is read only while its frame is open or pending, and the header that opens the frame loads it. A close, an older-ID discard or a flush takes the pending frame with the same edge that frames the P1 word of the link. The P1 word therefore sees the link without a frame, so a header framed in C + 2 opens a new frame and is no replacement. ``csr_enable_set`` flushes every tracker and the P1 word of its cycle raises nothing.
 
 The newest pending ID (``fu_vtx_in_newest``) follows the fixed pair tree of the datasheet, and each pending link is then compared with its result. A stored ID changes only when a header is framed, so the IDs of cycle X are known in cycle X - 1. Each frame tracker gives this next ID, the input of its ID register, on ``frame_next_id``. The comparisons of the first level (links 2i and 2i + 1) and of the second level (the four link pairs under each node) are registered from these next IDs. The pending bits of cycle X then only steer the selections of those levels, and only the upper levels and the final comparison with N compare in the cycle. This keeps the recurrence from the pending bits through the discard back to the pending bits within one cycle at 425 MHz. For 18 links the tree holds 25 registered comparisons, against the 153 of a pairwise test. No extra test for a pending set of one ID is needed, because no pending frame is then older than N.
 
 The close is taken in C + 2 when every link is pending, every ID equals that of link 0 and ENABLE was set two cycles earlier. The IDs are equal when every neighbour pair of links holds one ID. Of the 17 neighbour pairs of 18 links, the 9 first-level pairs and the 4 pairs across the middle of a second-level entry are registered from the next IDs beside the tree's own tests, and the other 4 compare in the cycle. The spacing counter counts cycles since the last accept and saturates at 63, starting there after reset. The take is accepted when the counter has reached 62 and no accept is in the cycle, so ``in_accept`` leaves a flop in C + 3. The fill bank flips with the edge ending C + 3, and the descriptor is loaded with the same edge, so it holds the bank that was filled, the event ID and CAPACITY and RANGE captured at the take, and WINDOW, VERTEX_MIN_SUM and OUTPUT_MODE from ``csr_*`` of C + 3. FRAMING and DISCARD are collected from the previous accept edge. The older-ID discards of a cycle are registered as a vector and reduced in the pulse cycle, which keeps the wide OR off the path through the newest-ID tree. ``in_error_framing`` therefore leaves a small OR of flops, and it reports the discards of the edge before it. The pulse in C + 4 reports discards with the accept edge, which still belong to the closing event, so the FRAMING bit of the descriptor takes that pulse in the close cycle itself and keeps it from then on.
 
-The histogram word is b / 5 and the lane b mod 5, both formed between P2 and P3 by a restoring division of eight steps. Each step takes one bin bit, from the top down, and is a small function of that bit and the three-bit remainder, which stays below 5, so the division needs neither a multiplier nor an adder. Selection and weight are left to fu_vtx_hist, which applies the active configuration of the histogram stage, so P2 and P3 carry pT, quality, the bin and then the word and lane of each link.
+The histogram word is b / 5 and the lane b mod 5, both formed between P2 and P3 by a long division of four steps. Each step takes two bin bits, from the top down, and is a small function of those bits and the three-bit remainder, which stays below 5. It gives two quotient bits, so the division needs neither a multiplier nor a wide adder. Selection and weight are left to fu_vtx_hist, which applies the active configuration of the histogram stage, so P2 and P3 carry pT, quality, the bin and then the word and lane of each link.
 
 fu_vtx_csr
 ==========
@@ -151,13 +151,15 @@ Stage Cycle   Work
 ===== ======= ==================================================================================
 S0    C + 72  e = msb(S) by a priority encoder, S with eight zeros below it shifted right by e
 S1    C + 73  R from the 256-entry table at index n - 256, and M = h(p + 1) + 2h(p + 2) + 3h(p + 3)
-S2    C + 74  Two 10 x 15 partial products of M x R
-S3    C + 75  Sum of the partial products shifted right by e + 13
+S2    C + 74  M x R as eight radix-4 Booth rows, product bits 13 to 34 kept
+S3    C + 75  The four product bits from e + 13 upward
 S4    C + 76  z = 4p - 510 + (F >> 3), modulo 1,024
 Done  C + 78  ``centroid_done``, loaded with the edge ending C + 77
 ===== ======= ==================================================================================
 
-Shifting S with eight zeros below it right by e leaves its leading one at bit 8, which is n, and the eight bits below it are the table index. The rounding of the datasheet's rule keeps only F >> 3, because z8 + 4 = 8(4p - 510) + F. S3 therefore keeps the four product bits from e + 13 upward, and S4 needs only a 10-bit adder. F >> 3 is at most 4(W - 1), because M <= (W - 1)S and R is within 0.2% of 2^(e + 15) / S. With p <= 256 - W the result lies in -510 to 510, so the clamp of the rule never applies and is not built. The reciprocal table is the generated module ``fu_vtx_reciprocal``, eight case pieces of 32 entries, written by ``rtl/gen/fu_vtx_reciprocal.py``.
+Shifting S with eight zeros below it right by e leaves its leading one at bit 8, which is n, and the eight bits below it are the table index. The rounding of the datasheet's rule keeps only F >> 3, because z8 + 4 = 8(4p - 510) + F. S3 therefore selects the four product bits from e + 13 upward, and S4 needs only a 10-bit adder. F >> 3 is at most 4(W - 1), because M <= (W - 1)S and R is within 0.2% of 2^(e + 15) / S. With p <= 256 - W the result lies in -510 to 510, so the clamp of the rule never applies and is not built. The reciprocal table is the generated module ``fu_vtx_reciprocal``, eight case pieces of 32 entries, written by ``rtl/gen/fu_vtx_reciprocal.py``.
+
+S2 recodes R in eight radix-4 Booth digits of -2 to 2, so the product sums eight rows in place of the fifteen of a plain array. Each digit selects a row of M, 2M or zero, inverted for a negative digit, whose one is added at the row's lowest column. Each row carries its sign as an inverted top bit, and the constant of those bits is taken off the sum, which is exact modulo 2^35 and so equals M x R. Every product column below e + 13 still reaches F >> 3 through its carry, and every column up to 34 is needed at e = 18, so no column can be left out for all e. S2 registers product bits 13 to 34, the only ones that S3 can select.
 
 The registers of the unit are listed below.
 
@@ -167,11 +169,11 @@ Registers                                            Bits
 Phase counter and active bit                         4
 S1 index and exponent                                13
 S2 reciprocal, moment and exponent                   40
-S3 partial products and exponent                     55
+S3 product bits 13 to 34 and exponent                27
 S4 quotient bits                                     4
 z0 of vertex 0                                       10
 Results                                              89
-Total                                                215
+Total                                                187
 ==================================================== ====
 
 fu_vtx_out
@@ -243,3 +245,45 @@ Delay registers, 3 x 5 lanes of 17 bits              255
 Event descriptor                                     50
 Total                                                408
 ==================================================== ====
+
+Area
+====
+
+The figures below were measured by ``make vtx-synth``, which runs ``syn/synth.sh`` on ``fu_vtx_top`` twice, Yosys and ABC for ASAP7 with the RAM macros excluded from the cells. The flattened run is judged against the target of 45,000 cells and 10,000 flip-flops. The run with unit boundaries kept gives the split between units, and its cells add up to more, because the flattened run optimizes across the boundaries. They are listed below.
+
+.. list-table:: Synthesized cells (make vtx-synth)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Run or unit
+     - Cells
+     - Flip-flops
+   * - Flattened, whole block
+     - 44,903
+     - 7,704
+   * - Unit boundaries kept, whole block
+     - 50,819
+     - 7,818
+   * - fu_vtx_hist, 18 instances
+     - 23,922
+     - 3,510
+   * - fu_vtx_in
+     - 9,966
+     - 2,283
+   * - fu_vtx_peak
+     - 6,902
+     - 931
+   * - fu_vtx_merge
+     - 4,445
+     - 407
+   * - fu_vtx_centroid
+     - 3,475
+     - 278
+   * - fu_vtx_csr
+     - 1,556
+     - 333
+   * - fu_vtx_out
+     - 548
+     - 74
+
+The worst setup slack of the run with unit boundaries kept is +393.5 ps at the slow corner, before layout. ABC maps every unit with a delay-driven script, and the cells of a unit can move by a few hundred between two runs whose RTL differs only in other units, so a change of less than that in one unit's count says little about that unit.

@@ -49,9 +49,9 @@ module fu_vtx_centroid #(
   localparam WINDOW_BINS_WIDTH = VTX_WINDOW_MAXIMUM * VTX_GLOBAL_WIDTH;
   localparam MOMENT_BINS_WIDTH = WINDOW_BINS_WIDTH - VTX_GLOBAL_WIDTH;
   localparam NORMAL_WIDTH = VTX_SUM_WIDTH + VTX_RECIPROCAL_INDEX_WIDTH;
-  localparam HALF_WIDTH = VTX_MOMENT_WIDTH / 2;
-  localparam PARTIAL_WIDTH = HALF_WIDTH + VTX_RECIPROCAL_WIDTH;
   localparam PRODUCT_WIDTH = VTX_MOMENT_WIDTH + VTX_RECIPROCAL_WIDTH;
+  localparam DIGITS = VTX_RECIPROCAL_WIDTH / 2 + 1;
+  localparam ROW_WIDTH = VTX_MOMENT_WIDTH + 2;
   localparam PHASE_WIDTH = 3;
 
   // The rounding keeps only F >> 3, because z8 + 4 = 8 * (4p - 510) + F
@@ -59,6 +59,7 @@ module fu_vtx_centroid #(
   // since M <= (W - 1) S.
   localparam STEP_WIDTH = 4;
   localparam STEP_SHIFT = VTX_RECIPROCAL_SHIFT + VTX_CENTROID_FRACTION;
+  localparam KEPT_WIDTH = PRODUCT_WIDTH - STEP_SHIFT;
   localparam ROUNDING = 1 << (VTX_CENTROID_FRACTION - 1);
   localparam ORIGIN_UNITS = (VTX_CENTROID_ORIGIN - ROUNDING) >> VTX_CENTROID_FRACTION;
   localparam [VTX_Z0_WIDTH-1:0] UNITS_ORIGIN = ORIGIN_UNITS[VTX_Z0_WIDTH-1:0];
@@ -161,29 +162,70 @@ module fu_vtx_centroid #(
   // ---------------------------------------------------------------------------
   // Multiply
   // ---------------------------------------------------------------------------
-  // The 20 x 15 product is split into two 10 x 15 halves, added one stage
-  // later, to meet the clock at the slow corner.
-  reg [ PARTIAL_WIDTH-1:0] product_low_s3;
-  reg [ PARTIAL_WIDTH-1:0] product_high_s3;
+  // Radix-4 Booth rows of M or 2M, one per digit of the reciprocal. A
+  // negative row is inverted, with its one added at its lowest column, and
+  // carries its sign as an inverted top bit, whose constant is taken off the
+  // sum. Product bits below 13 reach F >> 3 only through their carries.
+  function [PRODUCT_WIDTH-1:0] sign_constant;
+    input integer sign_column;
+    integer digit;
+    begin
+      sign_constant = {PRODUCT_WIDTH{1'b0}};
+      for (digit = 0; digit < DIGITS; digit = digit + 1) begin
+        if (sign_column + 2 * digit < PRODUCT_WIDTH) begin
+          sign_constant[sign_column+2*digit] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  localparam [PRODUCT_WIDTH-1:0] SIGN_CONSTANT = sign_constant(ROW_WIDTH - 1);
+
+  wire [2*DIGITS:0] recoded_s2 = {
+    {(2 * DIGITS - VTX_RECIPROCAL_WIDTH) {1'b0}}, reciprocal_s2, 1'b0
+  };
+  wire [PRODUCT_WIDTH-1:0] row_sum_s2[0:DIGITS];
+
+  assign row_sum_s2[0] = {PRODUCT_WIDTH{1'b0}} - SIGN_CONSTANT;
+
+  genvar digit;
+  generate
+    for (digit = 0; digit < DIGITS; digit = digit + 1) begin : g_row
+      wire [2:0] code = recoded_s2[2*digit+:3];
+      wire negative = code[2] & ~(code[1] & code[0]);
+      wire single = code[1] ^ code[0];
+      wire double = (code[2] & ~code[1] & ~code[0]) | (~code[2] & code[1] & code[0]);
+      wire [ROW_WIDTH-2:0] magnitude = ({1'b0, moment_s2} & {(ROW_WIDTH - 1) {single}})
+                                     | ({moment_s2, 1'b0} & {(ROW_WIDTH - 1) {double}});
+      wire [ROW_WIDTH-1:0] row = {~negative, magnitude ^ {(ROW_WIDTH - 1) {negative}}};
+      wire [PRODUCT_WIDTH-1:0] placed = {{(PRODUCT_WIDTH - ROW_WIDTH) {1'b0}}, row} << (2 * digit);
+      wire [PRODUCT_WIDTH-1:0] increment = {{(PRODUCT_WIDTH - 1) {1'b0}}, negative} << (2 * digit);
+
+      assign row_sum_s2[digit+1] = row_sum_s2[digit] + placed + increment;
+    end
+  endgenerate
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_WIDTH-1:0] product_s2 = row_sum_s2[DIGITS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [KEPT_WIDTH-1:0] product_s3;
   reg [EXPONENT_WIDTH-1:0] exponent_s3;
 
   always @(posedge clk) begin
-    product_low_s3  <= moment_s2[HALF_WIDTH-1:0] * reciprocal_s2;
-    product_high_s3 <= moment_s2[VTX_MOMENT_WIDTH-1:HALF_WIDTH] * reciprocal_s2;
-    exponent_s3     <= exponent_s2;
+    product_s3  <= product_s2[PRODUCT_WIDTH-1:STEP_SHIFT];
+    exponent_s3 <= exponent_s2;
   end
 
-  wire [PRODUCT_WIDTH-1:0] product_s3 = {{HALF_WIDTH{1'b0}}, product_low_s3}
-                                      + {product_high_s3, {HALF_WIDTH{1'b0}}};
   // Only four bits of the quotient can be set.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PRODUCT_WIDTH-1:0] shifted_s3 = product_s3 >> exponent_s3;
+  wire [KEPT_WIDTH-1:0] shifted_s3 = product_s3 >> exponent_s3;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [STEP_WIDTH-1:0] step_s4;
+  reg  [STEP_WIDTH-1:0] step_s4;
 
   always @(posedge clk) begin
-    step_s4 <= shifted_s3[STEP_SHIFT+:STEP_WIDTH];
+    step_s4 <= shifted_s3[STEP_WIDTH-1:0];
   end
 
   // ---------------------------------------------------------------------------

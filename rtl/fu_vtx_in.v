@@ -416,20 +416,31 @@ module fu_vtx_in #(
   // ---------------------------------------------------------------------------
   // Word and lane
   // ---------------------------------------------------------------------------
-  // The word is b / 5 and the lane b mod 5, by restoring division with one
-  // quotient bit per step. The remainder is below 5 between steps, and the
-  // step equations use remainders 5 to 7 as free values.
-  function [VTX_LANE_WIDTH:0] lane_step;
+  // The word is b / 5 and the lane b mod 5, by long division with two
+  // quotient bits per step. The remainder stays below 5 between steps.
+  function [VTX_LANE_WIDTH+1:0] lane_step;
     input [VTX_LANE_WIDTH-1:0] remainder;
-    input next_bit;
-    reg at_least_three;
+    input [1:0] next_bits;
+    reg [VTX_LANE_WIDTH+1:0] value;
+    // The new remainder is below 5, so only its three low bits are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [VTX_LANE_WIDTH+1:0] rest;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      at_least_three = remainder[2] | (remainder[1] & remainder[0]);
-      lane_step[3] = at_least_three | (remainder[1] & next_bit);
-      lane_step[2] = (remainder[1] & ~remainder[0] & ~next_bit) | (remainder[2] & next_bit);
-      lane_step[1] = (~remainder[1] & remainder[0]) | (remainder[1] & remainder[0] & next_bit)
-                   | (remainder[2] & ~next_bit);
-      lane_step[0] = next_bit ? ~remainder[1] & ~remainder[2] : at_least_three;
+      value = {remainder, next_bits};
+      if (value >= 5'd15) begin
+        rest      = value - 5'd15;
+        lane_step = {2'd3, rest[VTX_LANE_WIDTH-1:0]};
+      end else if (value >= 5'd10) begin
+        rest      = value - 5'd10;
+        lane_step = {2'd2, rest[VTX_LANE_WIDTH-1:0]};
+      end else if (value >= 5'd5) begin
+        rest      = value - 5'd5;
+        lane_step = {2'd1, rest[VTX_LANE_WIDTH-1:0]};
+      end else begin
+        rest      = value;
+        lane_step = value;
+      end
     end
   endfunction
 
@@ -440,8 +451,8 @@ module fu_vtx_in #(
     integer position;
     begin
       remainder = {VTX_LANE_WIDTH{1'b0}};
-      for (position = VTX_BIN_WIDTH - 1; position >= 0; position = position - 1) begin
-        {quotient[position], remainder} = lane_step(remainder, bin[position]);
+      for (position = VTX_BIN_WIDTH - 2; position >= 0; position = position - 2) begin
+        {quotient[position+:2], remainder} = lane_step(remainder, bin[position+:2]);
       end
       bin_split = {quotient, remainder};
     end

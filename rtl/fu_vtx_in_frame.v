@@ -104,12 +104,10 @@ module fu_vtx_in_frame #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_id <= {VTX_EVENT_ID_WIDTH{1'b0}};
-    end else begin
-      frame_id <= frame_next_id;
-    end
+  // The event ID is read only while the frame is open or pending, and the
+  // header that opens it loads the ID, so the register has no reset.
+  always @(posedge clk) begin
+    frame_id <= frame_next_id;
   end
 
 endmodule
