@@ -7,7 +7,7 @@ Fusilier-PF vertex finder formal proofs
 Method
 ======
 
-The formal proofs of the vertex finder cover the two places where a fault would lose or double-count a track without changing the schedule: the read-modify-write of each partial histogram, and the ownership of the two histogram banks between the link side and the merge. Each proof is a SymbiYosys job in ``dv/vtx/formal``. Its harness instantiates the units, drives every input that the neighbouring units drive as a free input, and states each property as an immediate assertion. Yosys reads the RTL and the harness through ``read_slang``, and the harness reads unit internals by hierarchical name.
+The formal proofs of the vertex finder cover the two places where a fault would lose or double-count a track without changing the schedule: the read-modify-write of each partial histogram, and the ownership of the two histogram banks between the link side and the merge. A third proof shows a surviving mutant of the peak search equivalent to the design (section 4). Each proof is a SymbiYosys job in ``dv/vtx/formal``, except the mutant proof, whose job file lies with the mutant table. Its harness instantiates the units, drives every input that the neighbouring units drive as a free input, and states each property as an immediate assertion. Yosys reads the RTL and the harness through ``read_slang``, and the harness reads unit internals by hierarchical name.
 
 A proof runs in one of three modes. In prove mode with smtbmc the properties hold in every reachable state, shown by k-induction at the stated depth. In prove mode with abc pdr they hold in every reachable state with no bound. In cover mode every cover point is reached within the stated depth from reset, which shows that the states the properties speak about occur.
 
@@ -171,6 +171,65 @@ The properties of the bank ownership proof are listed below. The same harness is
 
 Together the two proofs give the data property of the histogram. The partial histogram proof shows that each link's bank holds the exact saturated sums of the tracks issued to it since its last header, for every sequence of inputs that the bank ownership proof shows fu_vtx_in and fu_vtx_merge produce. The bank ownership proof shows that those tracks are the tracks of the event that the merge reads, that all of them land before the first read, and that nothing writes or clears the bank until the last read.
 
+Window limit of the peak search
+===============================
+
+Harness
+-------
+
+Mutant v34 of ``dv/vtx/mutants/mutants.tsv`` computes the last window position of fu_vtx_peak, 256 - W, as W - 256, which is 256 + W in nine bits, so the sums above 256 - W are no longer forced to zero. This proof shows that the mutant and the unchanged unit give the same outputs under the two conditions that the design keeps, so no test can kill it.
+
+``fu_formal_vtx_peak_miter`` in ``dv/vtx/formal`` instantiates fu_vtx_peak twice on the same free inputs. A library map in the job file gives the unchanged ``fu_vtx_peak.v`` and the mutant copy a library each, and a configuration, also in the job file, takes ``u_gold`` from the first and ``u_gate`` from the second. Both copies keep their module name, and the harness reads the registers of both by hierarchical name. The group strobes and bins, the event descriptor and ``rst_n`` after a reset in the first cycle are free in every cycle. The harness makes the two assumptions listed below and no other.
+
+.. list-table:: Assumptions of the mutant v34 proof
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Assumption
+     - Where it comes from
+   * - ``merge_window`` is at most 4
+     - The WINDOW register refuses a write of a larger value (interface datasheet, Registers)
+   * - Every bin that the unit places at position 256 or above is zero. Lane l of the group that the unit takes as group g lies at position 5g + l
+     - In the schedule these are bins 256 to 259 of the last group, which no link writes and which the peak checker asserts (``a_tail_bins_zero``). The framing is free in the harness, so a group past the last one lies at 260 or above and is held to the same rule
+
+Properties
+----------
+
+The properties of the mutant proof are listed below.
+
+.. list-table:: Mutant v34 proof
+   :header-rows: 1
+   :widths: 40 12 14 10 8 8
+
+   * - Property
+     - Harness
+     - Method
+     - Depth
+     - Result
+     - Time
+   * - ``a_done_equal``, ``a_valid_equal``: ``peak_done`` and ``peak_valid`` of the two copies are equal in every cycle after the first.
+     - fu_formal_vtx_peak_miter
+     - prove, smtbmc yices, k-induction
+     - 8
+     - pass
+     - 144 s
+   * - ``a_outputs_equal``: every other output of the two copies is equal from the first result load on. Before it the result registers, which have no reset, hold unrelated values in the two copies.
+     - fu_formal_vtx_peak_miter
+     - prove, smtbmc yices, k-induction
+     - 8
+     - pass
+     - as above
+   * - ``a_phase_equal``, ``a_event_equal``, ``a_event_window``, ``a_idle_before_start``, ``a_top_sum_equal``, ``a_top0_equal``, ``a_top1_equal``, ``a_bins_s1_equal`` to ``a_bins_s3_equal``, ``a_sums_s1_equal``, ``a_sums_s2_equal``, ``a_rise_equal``, ``a_left_pass_equal``, ``a_bin_s1_absent`` to ``a_bin_s3_absent``: every register of the two copies is equal once it has been loaded, except the window sums and the rises formed from them at positions 253 to 260, and no bin in the pipeline lies at 256 or above. They make the proof inductive.
+     - fu_formal_vtx_peak_miter
+     - prove, smtbmc yices, k-induction
+     - 8
+     - pass
+     - as above
+
+The proof runs in ``make vtx-mutants`` rather than in ``make vtx-formal``, because it needs the mutant copy. When v34 survives its test, ``dv/mutants/run_mutants.sh`` runs ``dv/vtx/mutants/v34.sby`` in ``<build>/mutants/v34/sby`` with the unchanged copy in ``gold/`` and the mutant's ``rtl/`` in ``gate/``, and counts the mutant as proved equivalent only when SymbiYosys ends in prove mode with ``DONE (PASS, rc=0)``. The time in the table is that of a run of ``dv/mutants/run_mutants.sh -j 1`` with a table of the v34 row alone and the vertex finder's waivers, open list, proofs and runner, on a machine of 8 cores shared with a layout and other builds.
+
+A bounded run of the same miter without the assumption on bins at 256 or above and without the strengthening properties (mode bmc, depth 64, outside the suite) found outputs of the two copies that differ at step 60. The harness therefore sees the mutant, and the assumption is needed.
+
 Limits
 ======
 
@@ -180,13 +239,13 @@ The proofs leave the following to simulation.
 * The bank ownership proof cuts the RAM read data, so the adder trees, the merge group outputs, the event descriptor fields other than the bank, and the HIST_SATURATE flag of the merge are not proved.
 * The outputs of fu_vtx_csr are cut. ENABLE and the configuration are free in every cycle, which includes every sequence the register file can drive. The staging and commit rules are not proved.
 * The units see the synchronized reset of fu_vtx_top, so a unit reset in the bank ownership proof lasts at least three cycles, as it does in the design. A unit reset of one or two cycles is not in that proof.
-* fu_vtx_peak, fu_vtx_centroid, fu_vtx_out and fu_vtx_csr have no proof.
+* fu_vtx_peak has only the proof that mutant v34 is equivalent to it, which shows nothing of its own function. fu_vtx_centroid, fu_vtx_out and fu_vtx_csr have no proof.
 * The bank ownership proof holds at TRACK_LINKS = 2 and 5 in the suite, and at 18 in one run outside it, with OUTPUT_LINKS = 1. OUTPUT_LINKS does not reach the histogram path.
 
 Simulation checkers
 ===================
 
-Each proof is restated as concurrent assertions in a checker that binds into the design. ``dv/vtx/run_test.sh`` builds the two files into the testbench with the checkers of ``dv/vtx/checkers``. The histogram checker keeps a shadow of every bin of both banks rather than one tracked bin. The bank checker is bound into fu_vtx_top and reads its units by name, with the ownership and epoch models of the proof, and it states the merge schedule with sequences (``in_accept |-> ##3`` the first read, then one word per cycle). With both bound next to the checkers of ``dv/vtx/checkers``, the 42 tests of ``dv/vtx/tests.list`` ran without an assertion failure and passed the model check.
+Each proof of the histogram is restated as concurrent assertions in a checker that binds into the design. The mutant proof compares two copies of one unit and has no simulation form. ``dv/vtx/run_test.sh`` builds the two files into the testbench with the checkers of ``dv/vtx/checkers``. The histogram checker keeps a shadow of every bin of both banks rather than one tracked bin. The bank checker is bound into fu_vtx_top and reads its units by name, with the ownership and epoch models of the proof, and it states the merge schedule with sequences (``in_accept |-> ##3`` the first read, then one word per cycle). With both bound next to the checkers of ``dv/vtx/checkers``, the 42 tests of ``dv/vtx/tests.list`` ran without an assertion failure and passed the model check.
 
 .. list-table:: Concurrent checkers
    :header-rows: 1

@@ -305,8 +305,10 @@ The constant function of ``rtl/include/fu_vtx_phase.vh``, which fu_vtx_merge, fu
      - Reason
    * - The nine ``default`` arms of ``fu_vtx_reciprocal.v``
      - The eight inner cases list all 32 values of their 5-bit selector and the outer case all 8 values of its 3-bit selector, so no default is reachable
+   * - The constant functions ``vector_count`` and ``level_count`` of ``fu_vtx_merge_tree.v`` and ``sign_constant`` of ``fu_vtx_centroid.v``
+     - Each is called only in localparams, so it runs at elaboration and never in simulation
 
-The figures below were measured by ``make vtx-coverage JOBS=2`` (``dv/coverage/run_coverage.sh vtx``) over the 49 tests of ``dv/vtx/tests.list``, all passing. Without any exclusion the same run covers 811 of 820 lines (98.90 %) and 446 of 455 branch arms (98.02 %), and the uncovered lines and arms are exactly the excluded ones.
+The figures below were measured by ``make vtx-coverage JOBS=2`` (``dv/coverage/run_coverage.sh vtx``) over the 49 tests of ``dv/vtx/tests.list``, all passing. The exclusions remove 33 lines and 15 branch arms, and none of them was hit, so without any exclusion the same run covers 876 of 909 lines (96.37 %) and 448 of 463 branch arms (96.76 %), and the uncovered lines and arms are exactly the excluded ones.
 
 .. list-table:: Code coverage of rtl/fu_vtx_*.v
    :header-rows: 1
@@ -317,12 +319,12 @@ The figures below were measured by ``make vtx-coverage JOBS=2`` (``dv/coverage/r
      - Total
      - Share
    * - Lines
-     - 811
-     - 811
+     - 876
+     - 876
      - 100.00 %
    * - Branch arms
-     - 446
-     - 446
+     - 448
+     - 448
      - 100.00 %
    * - Cover points
      - 53
@@ -334,4 +336,4 @@ The figures below were measured by ``make vtx-coverage JOBS=2`` (``dv/coverage/r
 Mutation check
 ==============
 
-The vertex finder's mutation check is described in ``dv/vtx/mutants/README.rst``. Its table holds 30 one-line faults of ``rtl/fu_vtx_*.v``, 15 in control logic and 15 in data logic, each applied to a copy and run against its own top-level test. Since the run before the area rework, v10, v16, v23 and v26 have left the table because their lines are gone, and a later draw added v32 to v35, two control and two data rows. The last run of the whole table was made by ``dv/vtx/mutants/run_vtx_mutants.sh -j 4``, the script of ``make vtx-mutants`` with four mutants at a time, on a machine of 8 cores that a layout shared, and took 1,739 s. It killed 27 mutants and left three survivors. v20 and v33 are waived in ``dv/vtx/mutants/waivers.tsv`` with reasons argued from the RTL, not proved. v34 is neither proved nor waived, because the table already has two waivers, and is listed as open in ``dv/vtx/mutants/open.tsv``, so the run reports it without failing. The reasons are given in ``dv/vtx/mutants/README.rst``.
+The vertex finder's mutation check is described in ``dv/vtx/mutants/README.rst``. Its table holds 30 one-line faults of ``rtl/fu_vtx_*.v``, 15 in control logic and 15 in data logic, each applied to a copy and run against its own top-level test. Since the run before the area rework, v10, v16, v23 and v26 have left the table because their lines are gone, and a later draw added v32 to v35, two control and two data rows. The last run of the whole table was made by ``make vtx-mutants JOBS=1``, which runs ``dv/vtx/mutants/run_vtx_mutants.sh -j 1`` with one mutant at a time, on a machine of 8 cores that a layout shared, and took 2,425 s. It killed 27 mutants and left three survivors. v20 and v33 are waived in ``dv/vtx/mutants/waivers.tsv`` with reasons argued from the RTL, not proved. v34 is proved equivalent to the design by the SymbiYosys miter ``dv/vtx/mutants/v34.sby``, which the run starts when v34 survives its test, under the two conditions that the design keeps, that every bin at position 256 or above is zero and that WINDOW is at most 4. The open list ``dv/vtx/mutants/open.tsv`` holds no row. The reasons are given in ``dv/vtx/mutants/README.rst`` and the proof in ``doc/vtx_formal.rst``.

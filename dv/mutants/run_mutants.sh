@@ -8,14 +8,14 @@
 #        [--waivers FILE] [--open FILE] [--proofs FOLDER] [--runner SCRIPT]
 #        [--shared-build]
 # The build folder defaults to build/ at the repository root, jobs to 4. The
-# table, waivers, open survivors, proof folder (<id>.eqy files) and top-level
-# test runner default to the correlator's dv/mutants/mutants.tsv,
-# dv/mutants/waivers.tsv, dv/mutants/open.tsv, dv/mutants and
-# dv/tests/run_test.sh. Paths are relative to the repository.
+# table, waivers, open survivors, proof folder (<id>.eqy or <id>.sby files)
+# and top-level test runner default to the correlator's
+# dv/mutants/mutants.tsv, dv/mutants/waivers.tsv, dv/mutants/open.tsv,
+# dv/mutants and dv/tests/run_test.sh. Paths are relative to the repository.
 # --shared-build runs the tests on the unchanged copy in one build folder.
 # MUTANT_TIME_LIMIT sets the wall-clock limit per run in seconds (default
 # three times the test's run on the unchanged copy, at least 1200 s).
-# PROOF_TIME_LIMIT sets the limit of one eqy proof (default 1800 s).
+# PROOF_TIME_LIMIT sets the limit of one eqy or sby proof (default 1800 s).
 
 set -u -o pipefail
 
@@ -194,8 +194,8 @@ fi
 
 # A survivor that has no test, proof or waiver yet stays in the table and is
 # listed in the open file, each with the reason it is still open. It is
-# reported as open and does not fail the run. A listed row that is killed, or
-# that is also waived, fails the run, so the list stays current.
+# reported as open and does not fail the run. A listed row that is killed,
+# proved or also waived fails the run, so the list stays current.
 declare -A open_row
 if [ -f "$open" ]; then
   while IFS=$'\t' read -r id reason; do
@@ -316,13 +316,26 @@ sys.exit(4)
 EOF
 }
 
-# A survivor with dv/mutants/<id>.eqy is checked by that proof. gold/rtl is
-# the unchanged copy and gate/rtl the mutant copy. Prints proved, not_proved
-# or error.
+# A survivor with <id>.eqy or <id>.sby in the proof folder is checked by that
+# proof, in <build>/mutants/<id>/eqy or <id>/sby. gold/rtl is the unchanged
+# copy and gate/rtl the mutant copy, and an .sby proof also finds the
+# unchanged dv/ in gold/dv. An .sby proof must be in prove mode, so that a
+# pass holds without a bound. Prints proved, not_proved or error.
+proof_tool() {
+  if [ -f "$proofs/$1.eqy" ]; then
+    echo eqy
+  elif [ -f "$proofs/$1.sby" ]; then
+    echo sby
+  fi
+}
+
 prove_mutant() {
-  local id=$1 folder=$work/$1/eqy status
-  if ! command -v eqy >/dev/null; then
-    echo "eqy not found" >"$work/$id/eqy.log"
+  local id=$1 tool folder log status mode
+  tool=$(proof_tool "$id")
+  folder=$work/$id/$tool
+  log=$work/$id/$tool.log
+  if ! command -v "$tool" >/dev/null; then
+    echo "$tool not found" >"$log"
     echo error
     return
   fi
@@ -330,13 +343,34 @@ prove_mutant() {
   mkdir -p "$folder/gold" "$folder/gate"
   cp -a "$baseline/source/rtl" "$folder/gold/"
   cp -a "$work/$id/source/rtl" "$folder/gate/"
-  cp "$proofs/$id.eqy" "$folder/"
-  (cd "$folder" && timeout --kill-after=30 "${PROOF_TIME_LIMIT:-1800}" eqy -f -j 2 "$id.eqy") \
-    >"$work/$id/eqy.log" 2>&1
+  cp "$proofs/$id.$tool" "$folder/"
+  if [ "$tool" = eqy ]; then
+    (cd "$folder" && timeout --kill-after=30 "${PROOF_TIME_LIMIT:-1800}" eqy -f -j 2 "$id.eqy") \
+      >"$log" 2>&1
+    status=$?
+    if [ $status -eq 0 ] && grep -q "Successfully proved designs equivalent" "$log"; then
+      echo proved
+    elif grep -q "Could not prove equivalence" "$log"; then
+      echo not_proved
+    else
+      echo error
+    fi
+    return
+  fi
+  cp -a "$baseline/source/dv" "$folder/gold/"
+  mode=$(awk '/^\[/ { section = $0; next } section == "[options]" && $1 == "mode" { print $2; exit }' \
+    "$folder/$id.sby")
+  if [ "$mode" != prove ]; then
+    echo "$id.sby is in mode '$mode', not prove" >"$log"
+    echo error
+    return
+  fi
+  (cd "$folder" && timeout --kill-after=30 "${PROOF_TIME_LIMIT:-1800}" sby -f "$id.sby") \
+    >"$log" 2>&1
   status=$?
-  if [ $status -eq 0 ] && grep -q "Successfully proved designs equivalent" "$work/$id/eqy.log"; then
+  if [ $status -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$log"; then
     echo proved
-  elif grep -q "Could not prove equivalence" "$work/$id/eqy.log"; then
+  elif grep -q "DONE (FAIL" "$log"; then
     echo not_proved
   else
     echo error
@@ -361,7 +395,7 @@ mutant_one() {
     esac
   fi
   rm -f "$folder/proof"
-  if [ "$result" = survived ] && [ -f "$proofs/$id.eqy" ]; then
+  if [ "$result" = survived ] && [ -n "$(proof_tool "$id")" ]; then
     proof=$(prove_mutant "$id")
     echo "$proof" >"$folder/proof"
   fi
@@ -394,18 +428,20 @@ for id in "${ids[@]}"; do
     survived)
       survived=$((survived + 1))
       proof=none
+      tool=$(proof_tool "$id")
       [ -f "$work/$id/proof" ] && read -r proof <"$work/$id/proof"
       if [ "$proof" = proved ]; then
-        echo "mutants: $id survived, proved equivalent by $proofs_shown/$id.eqy"
+        echo "mutants: $id survived, proved equivalent by $proofs_shown/$id.$tool"
+        [ -n "${open_row[$id]:-}" ] && stale_open+=("$id")
       elif [ -n "${waived[$id]:-}" ]; then
         echo "mutants: $id survived, waived in $waivers_shown"
-        [ "$proof" != none ] && echo "mutants: $id proof ${proof//_/ }, see $work/$id/eqy.log"
+        [ "$proof" != none ] && echo "mutants: $id proof ${proof//_/ }, see $work/$id/$tool.log"
       elif [ -n "${open_row[$id]:-}" ]; then
         echo "mutants: $id survived, open, listed in $open_shown"
-        [ "$proof" != none ] && echo "mutants: $id proof ${proof//_/ }, see $work/$id/eqy.log"
+        [ "$proof" != none ] && echo "mutants: $id proof ${proof//_/ }, see $work/$id/$tool.log"
         open_ids+=("$id")
       else
-        [ "$proof" != none ] && echo "mutants: $id proof ${proof//_/ }, see $work/$id/eqy.log"
+        [ "$proof" != none ] && echo "mutants: $id proof ${proof//_/ }, see $work/$id/$tool.log"
         unwaived+=("$id")
       fi
       ;;
@@ -417,7 +453,7 @@ for id in "${ids[@]}"; do
 done
 [ ${#unwaived[@]} -gt 0 ] && echo "mutants: survivors without waiver: ${unwaived[*]}"
 [ ${#open_ids[@]} -gt 0 ] && echo "mutants: open survivors: ${open_ids[*]}"
-[ ${#stale_open[@]} -gt 0 ] && echo "mutants: listed as open but killed: ${stale_open[*]}"
+[ ${#stale_open[@]} -gt 0 ] && echo "mutants: listed as open but killed or proved: ${stale_open[*]}"
 echo "mutants: $killed killed, $survived survived, $not_run not run"
 
 # A mutant that could not run is no pass, so it fails the run as well
