@@ -1,0 +1,63 @@
+# =============================================================================
+# jet_config.mk
+# OpenROAD flow settings for the jet engine
+# =============================================================================
+FU_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+# The full size is past 40,000 cells, so the layout takes the reduced build of
+# syn/jet_reduced.mk, with every unit present.
+include $(FU_ROOT)/syn/jet_reduced.mk
+FU_JET_PNR_PARAMS ?= $(FU_JET_REDUCED_PARAMS)
+
+# Register files that the RAM wrapper can select for a 1R1W store
+FU_JET_MACROS ?= fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+FU_JET_FILE_LIST := $(shell awk '!/^[[:space:]]*(\/\/|\#)/ { for (i = 1; i <= NF; i++) \
+  if ($$i ~ /\.s?v$$/) print $$i }' $(FU_ROOT)/rtl/fu_jet.f) \
+  rtl/asap7/fu_ram_1r1w_asap7.v
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+export PLATFORM             = asap7
+export DESIGN_NAME          = fu_jet_top
+export DESIGN_NICKNAME      = fusilier_jet
+export VERILOG_FILES        = $(sort $(foreach file,$(FU_JET_FILE_LIST),$(if $(filter /%,$(file)),$(file),$(FU_ROOT)/$(file))))
+export VERILOG_INCLUDE_DIRS = $(FU_ROOT)/rtl/include
+export VERILOG_DEFINES      = -D FU_ASAP7_MACROS
+export VERILOG_TOP_PARAMS   = $(FU_JET_PNR_PARAMS)
+export SDC_FILE             = $(FU_ROOT)/syn/fu_constraints.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_SLANG_ARGS     = --allow-use-before-declare
+export SYNTH_ARGS           = -noabc
+export ADDER_MAP_FILE      :=
+
+# -----------------------------------------------------------------------------
+# Macros and corners
+# -----------------------------------------------------------------------------
+export ADDITIONAL_LEFS      = $(foreach macro,$(FU_JET_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS      = $(foreach macro,$(FU_JET_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY      = fake.*
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+# The halo matches the one assumed by the RAM wrapper's macro selection.
+export MACRO_PLACE_HALO     = 2 2
+export CORE_UTILIZATION     = 40
+export PLACE_DENSITY        = 0.60
+export NUM_CORES           ?= $(shell nproc)
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired to 20 ps so that routed parasitics keep it positive.
+export HOLD_SLACK_MARGIN    = 20
