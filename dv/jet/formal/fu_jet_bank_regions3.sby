@@ -1,0 +1,30 @@
+# =============================================================================
+# fu_jet_bank_regions3.sby
+# Store bank ownership and kept counts at three regions, by PDR
+# =============================================================================
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --allow-use-before-declare -I . fu_ram_1r1w.v fu_jet_in_frame.v fu_jet_in_newest.v fu_jet_in_match.v fu_jet_in_keep.v fu_jet_in.v fu_jet_store.v fu_formal_jet_bank.sv --top fu_formal_jet_bank -G REGIONS=3 -G KEPT=1
+prep -top fu_formal_jet_bank
+memory_map
+opt_clean
+stat
+
+[files]
+rtl/fu_ram_1r1w.v
+rtl/include/fu_ram_choice.vh
+rtl/fu_jet_in_frame.v
+rtl/fu_jet_in_newest.v
+rtl/fu_jet_in_match.v
+rtl/fu_jet_in_keep.v
+rtl/fu_jet_in.v
+rtl/fu_jet_store.v
+rtl/include/fu_jet_defaults.vh
+rtl/include/fu_jet_fields.vh
+rtl/include/fu_jet_schedule.vh
+dv/jet/formal/fu_formal_jet_bank.sv

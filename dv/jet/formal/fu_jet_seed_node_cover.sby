@@ -1,0 +1,18 @@
+# =============================================================================
+# fu_jet_seed_node_cover.sby
+# Merge node order, cover points
+# =============================================================================
+[options]
+mode cover
+depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --allow-use-before-declare fu_jet_seed_node.v fu_formal_jet_seed_node.sv --top fu_formal_jet_seed_node -G REGISTERED=1
+prep -top fu_formal_jet_seed_node
+
+[files]
+rtl/fu_jet_seed_node.v
+dv/jet/formal/fu_formal_jet_seed_node.sv
