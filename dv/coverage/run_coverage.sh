@@ -4,7 +4,7 @@
 # Line, branch and cover point coverage of a block's suite
 # =============================================================================
 #
-# Usage: dv/coverage/run_coverage.sh <correlator | vtx> [build folder]
+# Usage: dv/coverage/run_coverage.sh <correlator | vtx | jet> [build folder]
 # The block's settings come from dv/coverage/<block>.conf, which also names
 # the default build folder. FU_COVERAGE_JOBS sets the number of tests run at
 # once (default 2).
@@ -17,7 +17,7 @@ cd "$repository" || exit 2
 block=${1:-}
 settings=dv/coverage/$block.conf
 if [ -z "$block" ] || [ ! -f "$settings" ]; then
-  echo "usage: $0 <correlator | vtx> [build folder]" >&2
+  echo "usage: $0 <correlator | vtx | jet> [build folder]" >&2
   exit 2
 fi
 shopt -s nullglob
