@@ -11,42 +11,51 @@ TOP        := fu_top
 PNR_UNITS  ?= fu_csr fu_out fu_pv fu_esum fu_in fu_sort fu_link
 VTX_LIST   := rtl/fu_vtx.f
 VTX_TOP    := fu_vtx_top
-HALF_JOBS  := $(shell cores=$$(nproc); echo $$(( cores > 1 ? cores / 2 : 1 )))
+CHECK_JOBS_CORRELATOR := $(shell cores=$$(nproc); echo $$(( cores > 2 ? cores * 3 / 8 : 1 )))
+CHECK_JOBS_VTX        := $(CHECK_JOBS_CORRELATOR)
+CHECK_JOBS_JET        := $(shell cores=$$(nproc); echo $$(( cores > 5 ? cores - 2 * (cores * 3 / 8) : 1 )))
 
 # Reduced build, from the name and value pairs of syn/reduced.mk
 include syn/reduced.mk
 name_value = $(if $(1),$(firstword $(1))=$(word 2,$(1)) $(call name_value,$(wordlist 3,$(words $(1)),$(1))))
 REDUCED    := $(addprefix -G,$(call name_value,$(FU_REDUCED_PARAMS)))
 
-.PHONY: all check check-correlator check-vtx clean
+.PHONY: all check check-correlator check-vtx check-jet clean
 .PHONY: lint lint-correlator lint-verilator lint-slang elab elab-correlator test test-correlator test-model
 .PHONY: test-unit test-top test-reduced accuracy accuracy-model throughput coverage coverage-correlator formal
 .PHONY: formal-correlator mutants mutants-correlator synth pnr pnr-units gate
 .PHONY: vtx-lint vtx-elab vtx-test vtx-test-model vtx-test-unit vtx-test-top vtx-two-modes vtx-accuracy
 .PHONY: vtx-accuracy-model vtx-throughput vtx-coverage vtx-formal vtx-mutants vtx-synth vtx-pnr
+.PHONY: jet-lint jet-elab jet-test jet-test-model jet-test-unit jet-test-top jet-test-reduced jet-accuracy
+.PHONY: jet-throughput jet-coverage jet-formal jet-mutants jet-synth jet-pnr
 
 all: lint elab test
 
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-# The correlator and the vertex finder run side by side, each with half the
-# cores, and each block's steps run in order.
-CHECK_STEPS := lint elab test coverage formal mutants
+# The three blocks run side by side, the correlator and the vertex finder with
+# three eighths of the cores each and the jet engine with the rest, and each
+# block's steps run in order.
+CHECK_STEPS     := lint elab test coverage formal mutants
+JET_CHECK_STEPS := lint elab test
 
 check:
-	$(MAKE) -j2 --output-sync=recurse JOBS=$(HALF_JOBS) check-correlator check-vtx
+	$(MAKE) -j3 --output-sync=recurse check-correlator check-vtx check-jet
 
 check-correlator:
-	$(MAKE) -j1 $(addsuffix -correlator,$(CHECK_STEPS))
+	$(MAKE) -j1 JOBS=$(CHECK_JOBS_CORRELATOR) $(addsuffix -correlator,$(CHECK_STEPS))
 
 check-vtx:
-	$(MAKE) -j1 $(addprefix vtx-,$(CHECK_STEPS))
+	$(MAKE) -j1 JOBS=$(CHECK_JOBS_VTX) $(addprefix vtx-,$(CHECK_STEPS))
+
+check-jet:
+	$(MAKE) -j1 JOBS=$(CHECK_JOBS_JET) $(addprefix jet-,$(JET_CHECK_STEPS))
 
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: lint-correlator vtx-lint
+lint: lint-correlator vtx-lint jet-lint
 
 lint-correlator: lint-verilator lint-slang
 
@@ -66,7 +75,7 @@ lint-slang:
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
-elab: elab-correlator vtx-elab
+elab: elab-correlator vtx-elab jet-elab
 
 elab-correlator:
 	mkdir -p $(BUILD)/elab
@@ -75,7 +84,7 @@ elab-correlator:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-test: test-correlator vtx-test
+test: test-correlator vtx-test jet-test
 
 test-correlator: test-model test-unit test-top test-reduced accuracy throughput
 
@@ -187,6 +196,65 @@ vtx-synth:
 
 vtx-pnr:
 	FU_PNR_CONFIG=syn/orfs/vtx_config.mk bash syn/orfs/run_pnr.sh $(BUILD)/vtx_pnr
+
+# -----------------------------------------------------------------------------
+# Jet and missing-energy engine
+# -----------------------------------------------------------------------------
+JET_LIST          := rtl/fu_jet.f
+JET_TOP           := fu_jet_top
+include syn/jet_reduced.mk
+JET_REDUCED_SIZES := $(call name_value,$(FU_JET_REDUCED_PARAMS))
+JET_REDUCED       := $(addprefix -G,$(JET_REDUCED_SIZES))
+JET_SLANG_FLAGS   := --std 1364-2005 --allow-use-before-declare -I $(INCLUDE) -f $(JET_LIST) --top $(JET_TOP)
+
+jet-lint:
+	verilator --lint-only -Wall -I$(INCLUDE) -f $(JET_LIST) --top-module $(JET_TOP)
+	verilator --lint-only -Wall -I$(INCLUDE) -f $(JET_LIST) --top-module $(JET_TOP) $(JET_REDUCED)
+	slang $(JET_SLANG_FLAGS)
+	slang $(JET_SLANG_FLAGS) $(JET_REDUCED)
+
+jet-elab:
+	mkdir -p $(BUILD)/jet_elab
+	yosys -q -l $(BUILD)/jet_elab/elab.log -s syn/jet_elab.ys
+
+jet-test: jet-test-model jet-test-unit jet-test-top jet-test-reduced jet-accuracy jet-throughput
+
+jet-test-model:
+	python3 dv/jet/model/test_jet_model.py
+
+jet-test-unit:
+	bash dv/jet/unit/run_seed_tb.sh $(BUILD)/jet_unit/seed
+
+jet-test-top:
+	bash dv/jet/run_suite.sh $(JOBS) $(BUILD)/jet_tb
+
+jet-test-reduced:
+	env $(addprefix JET_,$(JET_REDUCED_SIZES)) bash dv/jet/run_suite.sh $(JOBS) $(BUILD)/jet_tb_reduced
+
+jet-accuracy:
+	JET_JOBS=$(JOBS) bash dv/jet/accuracy/run_jet_accuracy.sh $(BUILD)/jet_accuracy
+
+jet-throughput:
+	JET_JOBS=$(JOBS) bash dv/jet/throughput/run_jet_throughput.sh $(BUILD)/jet_throughput
+
+jet-coverage:
+	FU_COVERAGE_JOBS=$(JOBS) bash dv/coverage/run_coverage.sh jet $(BUILD)/jet_coverage
+
+jet-formal:
+	FORMAL_JOBS=$(JOBS) bash dv/formal/run_formal.sh $(BUILD)/jet_formal dv/jet/formal
+
+jet-mutants:
+	bash dv/jet/mutants/run_jet_mutants.sh $(BUILD)/jet_mutants -j $(JOBS)
+
+JET_SYNTH := FU_SYNTH_TOP=$(JET_TOP) FU_SYNTH_FILELIST=$(JET_LIST) FU_SYNTH_CELL_LIMIT=65000 \
+             FU_SYNTH_FLOP_LIMIT=14000 FU_SYNTH_TARGET=jet-synth
+
+jet-synth:
+	$(JET_SYNTH) bash syn/synth.sh $(BUILD)/jet_synth/hierarchical
+	$(JET_SYNTH) FU_SYNTH_FLATTEN=1 bash syn/synth.sh $(BUILD)/jet_synth/flat
+
+jet-pnr:
+	FU_PNR_CONFIG=syn/orfs/jet_config.mk bash syn/orfs/run_pnr.sh $(BUILD)/jet_pnr
 
 clean:
 	rm -rf $(BUILD)
