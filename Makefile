@@ -12,8 +12,8 @@ PNR_UNITS  ?= fu_csr fu_out fu_pv fu_esum fu_in fu_sort fu_link
 VTX_LIST   := rtl/fu_vtx.f
 VTX_TOP    := fu_vtx_top
 CHECK_JOBS_CORRELATOR := $(shell cores=$$(nproc); echo $$(( cores > 2 ? cores * 3 / 8 : 1 )))
-CHECK_JOBS_VTX        := $(CHECK_JOBS_CORRELATOR)
-CHECK_JOBS_JET        := $(shell cores=$$(nproc); echo $$(( cores > 5 ? cores - 2 * (cores * 3 / 8) : 1 )))
+CHECK_JOBS_JET        := $(CHECK_JOBS_CORRELATOR)
+CHECK_JOBS_VTX        := $(shell cores=$$(nproc); echo $$(( cores > 5 ? cores - 2 * (cores * 3 / 8) : 1 )))
 
 # Reduced build, from the name and value pairs of syn/reduced.mk
 include syn/reduced.mk
@@ -34,11 +34,11 @@ all: lint elab test
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-# The three blocks run side by side, the correlator and the vertex finder with
-# three eighths of the cores each and the jet engine with the rest, and each
+# The three blocks run side by side, the correlator and the jet engine with
+# three eighths of the cores each and the vertex finder with the rest, and each
 # block's steps run in order.
 CHECK_STEPS     := lint elab test coverage formal mutants
-JET_CHECK_STEPS := lint elab test
+JET_CHECK_STEPS := $(CHECK_STEPS)
 
 check:
 	$(MAKE) -j3 --output-sync=recurse check-correlator check-vtx check-jet
@@ -109,17 +109,17 @@ accuracy-model:
 throughput:
 	bash dv/throughput/run_throughput.sh $(BUILD)
 
-coverage: coverage-correlator vtx-coverage
+coverage: coverage-correlator vtx-coverage jet-coverage
 
 coverage-correlator:
 	bash dv/coverage/run_coverage.sh correlator $(BUILD)/coverage
 
-formal: formal-correlator vtx-formal
+formal: formal-correlator vtx-formal jet-formal
 
 formal-correlator:
 	bash dv/formal/run_formal.sh $(BUILD)/formal
 
-mutants: mutants-correlator vtx-mutants
+mutants: mutants-correlator vtx-mutants jet-mutants
 
 mutants-correlator:
 	bash dv/mutants/run_mutants.sh $(BUILD) -j $(JOBS)
