@@ -198,3 +198,43 @@ The vertex finder's plan was reviewed before its design work by a reviewer who h
      - major
      - Three output links carry the same frames, each with its own OUTPUT_MODE.
      - vtx_review_two_modes
+
+Jet and missing-energy engine
+=============================
+
+The jet engine's plan was reviewed before its design work by a reviewer who had no part in it, with the requirements, the plan and the datasheets of the correlator and the vertex finder. The reviewer worked cases through the plan and synthesized small building blocks to check the budget. The bank lifetimes, the seed double-buffering, the clustering read order, the in-flight seed test, the phi wrap, the cone edge and the equivalence of the single pass with the iterative seeded cone held. Each finding below names the failing case, its severity, the fix now in the design, and the test or run that covers it. Test names are those of ``dv/jet/tests.list`` and run under ``make jet-test-top`` and ``make jet-test-reduced``.
+
+.. list-table:: Findings of the jet engine plan review
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - J1
+     - REGION_ENABLE bit 17 is cleared by a COMMIT at event 3's accept after region 17 kept 8 candidates in every bank. Region 17 sends no header any more, so its kept counts are never cleared, and events 4, 5 and on take the region-17 candidates of events 0 to 3 into seeds, jets and MET without a flag.
+     - critical
+     - Every accepted close clears the kept counts of the new fill bank on every region before any word of the next frames reaches the store stage, and a region disabled for the event, by the mask captured at its accept edge, contributes nothing.
+     - jet_review_j1, and the bank proof fu_jet_bank of ``make jet-formal``
+   * - J2
+     - The cell tally of measured blocks (cone unit 577 cells, 16 x 16 multiply 1,207, sine table port 595) over 50 cone units, 8 multipliers, 8 table ports, the input side and the merge buffers came to about 58,700 before the accumulators, sorter, CORDIC, registers and output, against 60,000. Flip-flops came to about 11,400 before the registers, against 12,000.
+     - major
+     - Ten jets instead of twelve (30 clustering and 10 seeding cone units), MHT on MET lane 0 between passes, a budget per unit checked by synthesizing each unit alone, and targets of 65,000 cells and 14,000 flip-flops set before design.
+     - ``make jet-synth`` and each unit synthesized alone. The cell target is missed, see the README's known issues
+   * - J3
+     - A COMMIT that enables region 5 applies at C + 3 while region 5's header of event k + 1 arrived at C + 1 under the old copy and was ignored, so event k + 1 never closes and FRAMING is raised on valid input. Disabling a region mid-frame leaves a frame open, and enabling it again reports a lost ``tlast``.
+     - minor
+     - Frames are tracked on every link at all times. REGION_ENABLE gates only the close condition, the older-ID rule and the use of candidates. A frame that spans an accept edge on a disabled link keeps its candidates.
+     - jet_review_j3
+   * - J4
+     - REGION_FLAG was set by any correlator flag, and CANDIDATE_TRUNC, NEUTRAL_TRUNC and PUPPI_SATURATE are raised by routine full events, so the sticky bit and the interrupt fire on nearly every event and hide real upstream errors.
+     - minor
+     - REGION_FLAG_MASK selects the correlator flags that count, by default its CAPACITY, RANGE, FRAMING and DISCARD flags.
+     - jet_review_j4
+   * - J5
+     - With REGION_ENABLE all zero the close condition holds with no frame, so an event with no defined ID closes every 63 cycles.
+     - minor
+     - No event closes while REGION_ENABLE is zero.
+     - jet_review_j5

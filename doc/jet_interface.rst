@@ -181,7 +181,7 @@ A kept candidate c lies in the cone of a seed s when dR^2 = d_eta^2 + d_phi^2 < 
 * d_eta = eta_g(c) - eta_g(s), a signed difference of 13 bits,
 * d_phi = phi_g(c) - phi_g(s), wrapped into -720 to 719 by adding or subtracting 1,440.
 
-Because CONE_R2 is at most 16,129, only |d_eta| and |d_phi| below 128 can pass. A candidate with |d_eta| >= 128 or |d_phi| >= 128 lies in no cone, and otherwise the sum of squares is compared exactly. CONE_R2 is at least 1, so a candidate lies in its own cone.
+Because CONE_R2 is at most 16,129, only abs(d_eta) and abs(d_phi) below 128 can pass. A candidate with abs(d_eta) >= 128 or abs(d_phi) >= 128 lies in no cone, and otherwise the sum of squares is compared exactly. CONE_R2 is at least 1, so a candidate lies in its own cone.
 
 Seeds
 -----
@@ -229,14 +229,14 @@ in units of 0.25 GeV / 32,768. The missing vector in units of 0.25 GeV / 16 is
 
 each clamped to -2^21 to 2^21 - 1. A component that is clamped flags SATURATE.
 
-MET uses every kept candidate of the event with its pT and phi_g. MHT uses every jet with pT of at least HT_JET_PT_MIN and |eta_g| of at most HT_ETA_MAX, with the jet's saturated pT and its phi_g.
+MET uses every kept candidate of the event with its pT and phi_g. MHT uses every jet with pT of at least HT_JET_PT_MIN and abs(eta_g) of at most HT_ETA_MAX, with the jet's saturated pT and its phi_g.
 
 Magnitude and angle
 -------------------
 
 Magnitude and angle of (X, Y) come from a CORDIC in vectoring mode with N = 12 iterations, exactly as follows. When X and Y are both zero the magnitude and the angle are zero. Otherwise
 
-* x_0 = |X|, y_0 = |Y|, z_0 = 0.
+* x_0 = abs(X), y_0 = abs(Y), z_0 = 0.
 * For i = 0 to 11: when y_i >= 0, x_(i+1) = x_i + (y_i >> i), y_(i+1) = y_i - (x_i >> i) and z_(i+1) = z_i + A_i. Otherwise x_(i+1) = x_i - (y_i >> i), y_(i+1) = y_i + (x_i >> i) and z_(i+1) = z_i - A_i. The shifts are arithmetic (floor).
 * A_i = round(atan(2^-i) x 720 / pi x 64), the angle in units of 1/64 phi step: 11520, 6801, 3593, 1824, 916, 458, 229, 115, 57, 29, 14, 7.
 * The magnitude is m = (x_12 x 39,797 + 2^19) >> 20 in the 0.25 GeV LSB, which removes the CORDIC gain (39,797 = round(2^16 / 1.6467602)) and the four fraction bits. It saturates at 65,535, and saturation flags SATURATE.
@@ -249,9 +249,9 @@ Scalar sums
 -----------
 
 * The scalar sum is the sum of the pT of every kept candidate, saturating at 65,535.
-* HT is the sum of the saturated pT of every jet with pT of at least HT_JET_PT_MIN and |eta_g| of at most HT_ETA_MAX, saturating at 65,535.
+* HT is the sum of the saturated pT of every jet with pT of at least HT_JET_PT_MIN and abs(eta_g) of at most HT_ETA_MAX, saturating at 65,535.
 
-A scalar sum or HT whose exact value exceeds 65,535 flags SATURATE. |eta_g| of -2,048 is 2,048.
+A scalar sum or HT whose exact value exceeds 65,535 flags SATURATE. The absolute value abs(eta_g) of -2,048 is 2,048.
 
 Configuration
 =============
