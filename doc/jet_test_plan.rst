@@ -300,7 +300,7 @@ The run passes when every one of at least 10,000 events is bit-exact, the close 
 Formal proofs
 =============
 
-``dv/jet/formal`` holds the SymbiYosys tasks below, proofs by PDR at small sizes and cover tasks of their harnesses. The properties of the harnesses are also written as concurrent SVA in the ``*_sva.sv`` files of the same folder. ``dv/jet/run_test.sh`` and the coverage build bind only the checkers of ``dv/jet/checkers``, so those SVA files run in no top-level test yet. This plan lists the folder as it stands and did not run the tasks.
+``dv/jet/formal`` holds the SymbiYosys tasks below, proofs by PDR at small sizes and cover tasks of their harnesses, which ``make jet-formal`` runs. doc/jet_formal.rst gives each property, its assumptions, depth, result and run time. The properties of the harnesses are also written as concurrent SVA in the ``*_sva.sv`` files of the same folder, which ``dv/jet/run_test.sh`` and the coverage build bind in every top-level test beside the checkers of ``dv/jet/checkers``.
 
 ========================================= =========================================================================
 Task                                      Content

@@ -206,7 +206,7 @@ The merge reads through the read port of the bank that it names. By the schedule
 ==================================================== ====
 Registers                                            Bits
 ==================================================== ====
-Touched bits of two banks, held as clean bits       104
+Touched bits of two banks, held as clean bits        104
 Saturation flags                                     2
 H1 track (valid, forward, bank, word, lane, weight)  25
 Forwarding word                                      60
