@@ -11,7 +11,7 @@ The formal proofs of the jet and missing-energy engine cover four places where a
 
 A proof runs in prove mode with abc pdr, which shows that the properties hold in every reachable state with no bound, or in cover mode with smtbmc and yices, which shows that every cover point is reached within the stated depth from reset. The cover runs show that the states the properties speak about occur, so that no proof passes because its assumptions exclude them.
 
-``dv/formal/run_formal.sh <build> dv/jet/formal`` runs every ``.sby`` file of the folder, the deepest first, prints one line per proof with its mode, bound, engine, result and run time, and ends with ``formal: N passed, M failed``. A proof that fails, errors, ends undecided or passes its time limit of 1,800 s (``FORMAL_TIMEOUT``) counts as failed, and so does a cover point that is not reached. The Makefile has no target for this folder yet, so the times in the tables come from one run of ``FORMAL_JOBS=2 bash dv/formal/run_formal.sh <build> dv/jet/formal`` on a machine of 8 cores shared with a layout, syntheses and other proofs, 122 s of wall time in all. They vary with the machine and its load.
+``dv/formal/run_formal.sh <build> dv/jet/formal`` runs every ``.sby`` file of the folder, the deepest first, prints one line per proof with its mode, bound, engine, result and run time, and ends with ``formal: N passed, M failed``. A proof that fails, errors, ends undecided or passes its time limit of 1,800 s (``FORMAL_TIMEOUT``) counts as failed, and so does a cover point that is not reached. ``make jet-formal`` runs it with JOBS proofs at a time. The times in the tables come from one earlier run of ``FORMAL_JOBS=2 bash dv/formal/run_formal.sh <build> dv/jet/formal`` on a machine of 8 cores shared with a layout, syntheses and other proofs, 122 s of wall time in all. They vary with the machine and its load.
 
 Store bank ownership
 ====================
