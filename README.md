@@ -6,10 +6,13 @@ Fusilier-PF is a set of fixed-latency trigger blocks for a collider trigger ASIC
 |---|---|---|
 | Particle-flow and PUPPI correlator | fu_top | Complete at the full and the reduced size. Release 1.0 waits for ``make pnr`` and ``make gate`` on the reduced fu_top, which have not passed (see the known issues) |
 | Vertex finder | fu_vtx_top | Complete, with the misses of the known-issues list |
+| Jet and missing-energy engine | fu_jet_top | Built and tested at the full and the reduced size. It misses its cell target and has no layout yet (see the known issues) |
 
 The correlator works on one detector region. It takes tracks, hadronic clusters, EM clusters, muons and a vertex word on five valid-only AXI4-Stream links, and emits up to 32 PUPPI-weighted candidates per event, sorted by pT, on one AXI4-Stream output. It accepts an event every 63 cycles at 425 MHz and emits each one 296 cycles after its last input word.
 
 The vertex finder takes the tracks of the whole detector on 18 valid-only track links, fills a pT-weighted histogram of track z0, and reports the two strongest vertices of every event with their centroids. Each event's result leaves on three output links as a two-word frame in the layout of the correlator's vertex link, and each link carries its own mode field, so one vertex finder feeds correlators of different modes. It accepts an event every 63 cycles and emits each one 84 cycles after its last input word. It shares only the RAM and reset wrappers with the correlator.
+
+The jet and missing-energy engine takes the output frames of 18 correlators, one a detector region, on 18 AXI4-Stream links. It keeps the 8 highest-pT candidates of each region that pass its type and pT cuts, builds up to 10 seeded-cone jets over the whole detector in a single pass in global pT order, and computes MET, the scalar pT sum, HT and MHT with magnitudes and angles from a CORDIC. Each event's result leaves on one output link as a frame of 3 to 13 words. It accepts an event every 63 cycles and emits each one 196 cycles after its last input word. It shares only the RAM and reset wrappers with the other blocks.
 
 ## Correlator block diagram
 
@@ -47,6 +50,22 @@ Every unit runs a fixed program per event, whatever the occupancy, and hands the
 
 Each link fills its own partial histogram, two banks of 52 words of five 12-bit bins in register-file macros, with one read-modify-write per cycle and forwarding. The merge reads the 18 banks of an accepted event in lockstep and adds them in five pipelined adder trees, and the peak search and centroids follow at fixed offsets. doc/vtx_microarchitecture.rst gives the schedule, the internal interfaces and each unit's stages.
 
+## Jet engine block diagram
+
+```
+ region[0] --->+-----------+    +---------------+    +-------------+    +----------------+    +-------------+    +------------+
+ region[1] --->|           |--->| fu_jet_store  |--->| fu_jet_seed |--->| fu_jet_cluster |--->| fu_jet_sums |--->| fu_jet_out |--> jet
+    ...        | fu_jet_in |    | one a region, |    | merge tree, |    | 30 cone units, |    | jet sort,   |    +------------+
+ region[17] -->|           |--->| four banks,   |--->| seed rule,  |    | 3 MET lanes,   |    | HT, CORDIC  |          |
+               +-----------+    | two copies    |--->| 10 cones    |    | MHT on lane 0  |    +-------------+          |
+                   ^            +---------------+    +-------------+    +----------------+                             |
+ apb <---->+------------+  active configuration, close, descriptor                                                    |
+           | fu_jet_csr |<----------------------------------------------------------------------------------- event done
+           +------------+--> irq
+```
+
+Each region keeps its candidates in four banks of a register-file macro, written in two copies so that the seeding of one event overlaps the clustering of the one before. A binary tree of two-input merge nodes gives one kept candidate a cycle in global pT order, and each is tested against the seeds made so far and against the candidates still in flight ahead of it. The clustering pass reads three candidates a cycle and tests each against all ten seeds, while three MET lanes turn the same candidates into vector sums. doc/jet_microarchitecture.rst gives the schedule, the stores and bank lifetimes, the internal interfaces and each unit's stages.
+
 ## Documents
 
 | Document | Contents |
@@ -59,8 +78,12 @@ Each link fills its own partial histogram, two banks of 52 words of five 12-bit 
 | doc/vtx_microarchitecture.rst | Vertex finder units, schedule, internal interfaces and registers |
 | doc/vtx_formal.rst | Vertex finder proofs, their harnesses, depths and results |
 | doc/vtx_test_plan.rst | Vertex finder tests, coverage and cover points |
-| doc/design_review.rst | Review findings of both plans, fixes and the tests that cover them |
-| sw/fu_regs.h, sw/fu_vtx_regs.h | Register headers for software |
+| doc/jet_interface.rst | Jet engine datasheet: ports, framing, keeping rule, cone test, seeds and jets, sums bit for bit, configuration, result frame, registers, errors and reset |
+| doc/jet_microarchitecture.rst | Jet engine units, schedule, stores and bank lifetimes, internal interfaces, area |
+| doc/jet_formal.rst | Jet engine proofs, their harnesses, depths and results |
+| doc/jet_test_plan.rst | Jet engine tests, coverage and cover points |
+| doc/design_review.rst | Review findings of the three plans, fixes and the tests that cover them |
+| sw/fu_regs.h, sw/fu_vtx_regs.h, sw/fu_jet_regs.h | Register headers for software |
 
 ## Running
 
@@ -70,7 +93,7 @@ The test command, as CI runs it, is
 make check
 ```
 
-It runs ``make lint elab test coverage formal mutants`` for the correlator and for the vertex finder side by side, each with half the cores. It needs Verilator 5, Yosys with read_slang and eqy, SymbiYosys with yices and bitwuzla, slang, Python 3 with NumPy, and gcc on the path. The targets are listed below. The combined targets (lint, elab, test, coverage, formal, mutants) run both blocks, and the vtx- targets run the vertex finder alone.
+It runs ``make lint elab test coverage formal mutants`` for each of the three blocks, the three side by side, the correlator and the jet engine with three eighths of the cores each and the vertex finder with the rest. It needs Verilator 5, Yosys with read_slang and eqy, SymbiYosys with yices and bitwuzla, slang, Python 3 with NumPy, and gcc on the path. The targets are listed below. The combined targets (lint, elab, test, coverage, formal, mutants) run every block that has the step, the vtx- targets run the vertex finder alone and the jet- targets the jet engine alone.
 
 | Target | What it runs |
 |---|---|
@@ -93,6 +116,15 @@ It runs ``make lint elab test coverage formal mutants`` for the correlator and f
 | pnr | The reduced fu_top of ``syn/reduced.mk`` through the layout flow whole, with routing, router DRC and two-corner slack checks (not run in CI) |
 | pnr-units | The correlator units one by one at full size through the layout flow with the same checks (not run in CI) |
 | vtx-pnr | The vertex finder's reduced build through the layout flow with the same checks (not run in CI) |
+| jet-lint, jet-elab | Verilator -Wall and slang on the jet engine at the full size and at the reduced size of ``syn/jet_reduced.mk``, and the Yosys structural checks at both sizes |
+| jet-test-model | The jet engine model's self-tests |
+| jet-test-unit | The fu_jet_seed unit testbench at the full and the reduced size |
+| jet-test-top, jet-test-reduced | The jet engine suite of dv/jet/tests.list against its bit-exact model, at the full size and at the reduced size, with each test that cannot apply skipped and named |
+| jet-accuracy | Jets against the textbook iterative seeded cone and MET and MHT against the NumPy float model, on generated events run through the RTL and checked bit-exact with the model |
+| jet-throughput | 10,000 generated jet engine events at one close every 63 cycles in one stream from one reset, every one compared with the model, latency measured |
+| jet-coverage, jet-formal, jet-mutants | Coverage, proofs and mutants of the jet engine, as for the other blocks |
+| jet-synth | Yosys synthesis of the jet engine at full size for ASAP7, and slow-corner timing (not run in CI) |
+| jet-pnr | The jet engine's reduced build through the layout flow with the same checks as pnr (not run in CI, not yet run) |
 | gate | The project's sequential cell models against the platform's, then the routed netlist of ``make pnr`` in one top-level test at the reduced size against the model, and its control outputs through reset from X in Icarus (not run in CI) |
 
 ## Features that work
@@ -116,6 +148,18 @@ Vertex finder:
 * Vertex frames on three output links at a fixed latency of 84 cycles, each link with its own mode, accepted by the correlator's vertex link unchanged.
 * APB registers with every response from flops and one wait state on every transfer, staged configuration and COMMIT at an accepted close or while idle, status, sticky bits with interrupt enables, event and discard counters, the last event's vertices, and a C register header.
 
+Jet and missing-energy engine:
+
+* Framing of 18 region links with the vertex finder's rules on every link whatever REGION_ENABLE, the newest pending ID by a fixed tree over the enabled links, close when every enabled region holds a pending frame of one ID, no close while REGION_ENABLE is zero, and the capacity, range, count, order and correlator-flag checks of the datasheet.
+* The keeping rule (TYPE_MASK, CANDIDATE_PT_MIN, the first KEPT of a frame) and global coordinates from ETA_OFFSET and PHI_OFFSET at the store stage behind the bank change, and the kept counts of the new fill bank cleared on every region at each accepted close.
+* Per-region stores of four banks in two copies written together, in fakeregfile_32x46 macros at the full size, with a bank map that carries a frame of a disabled region across an accept edge.
+* A binary merge tree of two-input nodes giving one kept candidate a cycle in global order, the seed rule over 48 examined candidates with 10 cone units and the test against candidates in flight, SEED_LIMIT, and two seed buffers.
+* Clustering of three candidates a cycle against 10 seeds with 30 cone units, first-seed priority, saturating jet sums, three MET lanes with an octant cosine and sine table and two multiplies each, and the MHT vector on lane 0 between passes.
+* A jet sort by pT with ties to the earlier seed, HT with its cuts, and one iterative CORDIC for MET and MHT with the gain removed by a constant multiply, bit-exact to the datasheet.
+* Result frames of 3 to 13 words at a fixed latency of 196 cycles.
+* APB registers with every response from flops and one wait state, staged configuration and COMMIT at an accepted close or while idle, status, eight sticky bits with interrupt enables, event and discard counters, the last event's MET, HT and jet count, and a C register header.
+* Build parameters REGIONS and KEPT, with the merge tree, the stores, the input side and the clustering and MET lanes scaling with them, and a reduced build of 6 regions and 4 kept candidates defined once in ``syn/jet_reduced.mk``.
+
 ## Measured results
 
 Each figure below names the make target that measured it. The correlator's figures are at the full size unless the row names the reduced size of ``syn/reduced.mk``.
@@ -134,7 +178,7 @@ Correlator:
 | RAM macros | 23 fakeregfile_128x64, 7 fakeregfile_64x64, 3 fakeregfile_32x46 | | synth |
 | Top-level tests at the reduced size, bit-exact with the model | 62 of 63 pass, puppi_saturate skipped with its reason | every test that applies | test-reduced |
 | Cells of the reduced fu_top in the layout flow's synthesis, macros excluded | 45,218, of which 7,898 flip-flops, and 29 macros | not judged | pnr |
-| Layout of the reduced fu_top, whole | not finished: placement, clock tree and global routing done, detailed routing stopped by the machine's out-of-memory killer at 12.2 GB while a second layout and the CI run shared the machine | every net routed, no violation | pnr |
+| Layout of the reduced fu_top, whole | not finished after two attempts: placement, clock tree and global routing done, detailed routing stopped at 12.2 GB by the out-of-memory killer in the first and at 19.4 GB, 80% into its first pass, in the second | every net routed, no violation | pnr |
 | Setup and hold slack of that layout after global routing, slow corner, estimated parasitics | setup +6.65 ps, from apb_paddr[6] into a fu_csr bank register, hold +22.57 ps | 0 or more | pnr |
 | Layouts of single units at full size, cells after layout | fu_in 12,728 cells and 3 macros, fu_esum 8,752 and 4, fu_pv 3,368 and 2, fu_out 2,834 and 1, each with every signal net routed (13,551, 9,441, 4,430 and 3,881 nets) and 0 router DRC violations, on the RTL before the units scaled with the parameters | every net routed, no violation | pnr-units |
 | Slack of those layouts at 425 MHz, slow (WC) and fast (BC) corners | fu_in setup +799.1 ps WC and +1,300.4 ps BC, hold +52.6 ps WC and +13.5 ps BC. fu_out setup +865.5 ps WC and +1,039.1 ps BC, hold +21.6 ps WC and +15.0 ps BC. fu_pv setup +1,133.6 ps WC and +1,400.0 ps BC, hold +11.2 ps WC and +1.9 ps BC. fu_esum setup +679.8 ps WC and +1,290.6 ps BC, hold +41.8 ps WC and +15.5 ps BC | 0 or more | pnr-units |
@@ -152,20 +196,39 @@ Vertex finder:
 | Latency from last input word to last output word | 84 cycles on every event | one value, at most 100 | vtx-throughput |
 | Centroids within 1 z0 LSB of the NumPy float model | 100% of 640 vertices in 320 pile-up events, largest difference 0.507 LSB, no miss | at least 99% of vertices | vtx-accuracy |
 | Two output links in barrel and endcap mode feeding two correlators | 12 of 12 events in each correlator equal to its model, each header in its own mode, no flag | | vtx-two-modes |
-| Synthesized cells, flattened, macros excluded | 45,329 | under 45,000 | vtx-synth |
-| Flip-flops, flattened | 7,722 | under 10,000 | vtx-synth |
-| Cells with unit boundaries kept | 50,521 (18 x fu_vtx_hist 23,544, fu_vtx_in 10,195, fu_vtx_peak 6,405, fu_vtx_merge 4,445, fu_vtx_centroid 3,823, fu_vtx_csr 1,556, fu_vtx_out 548) | not judged | vtx-synth |
-| Worst setup slack at 425 MHz, slow corner, before layout | +415.8 ps | 0 or more | vtx-synth |
+| Synthesized cells, flattened, macros excluded | 44,903 | under 45,000 | vtx-synth |
+| Flip-flops, flattened | 7,704 | under 10,000 | vtx-synth |
+| Cells with unit boundaries kept | 50,819 (18 x fu_vtx_hist 23,922, fu_vtx_in 9,966, fu_vtx_peak 6,902, fu_vtx_merge 4,445, fu_vtx_centroid 3,475, fu_vtx_csr 1,556, fu_vtx_out 548) | not judged | vtx-synth |
+| Worst setup slack at 425 MHz, slow corner, before layout | +393.5 ps | 0 or more | vtx-synth |
 | RAM macros | 36 fakeregfile_64x64 | | vtx-synth |
 | Layout of the reduced build (4 of 18 track links), 17,839 cells in the flow's synthesis and 8 macros | all 21,486 signal nets routed, 0 router DRC violations | every net routed, no violation | vtx-pnr |
 | Slack of that layout at 425 MHz, slow (WC) and fast (BC) corners | setup +735.05 ps WC and +1,466.35 ps BC, hold +58.80 ps WC and +26.18 ps BC | 0 or more | vtx-pnr |
-| Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 872 lines, 100.0% of 448 branch arms, all 53 cover points hit | 90% | vtx-coverage |
+| Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 876 lines, 100.0% of 448 branch arms, all 53 cover points hit | 90% | vtx-coverage |
 | Formal proofs and covers | 5 of 5 pass: read-modify-write forwarding by induction, bank ownership unbounded at 2 and 5 links, 2 cover runs | | vtx-formal |
-| Mutants | 27 killed, 2 waived with their reasons (v20, v33), 1 open (v34, see the known issues), 0 not run. Missed | every mutant killed or proved equivalent, at most two waived | vtx-mutants |
+| Mutants | 27 killed, 1 proved equivalent by SymbiYosys (v34), 2 waived with their reasons (v20, v33), 0 not run | every mutant killed or proved equivalent, at most two waived | vtx-mutants |
 
-``make check`` took about 3,660 s on 8 cores in the last run (``.ci/run`` on a clean clone), with the vertex finder's layout and for its first 45 minutes the correlator's layout running beside it. Its only failure was the vertex finder's mutant v34, which the open list of ``dv/vtx/mutants/open.tsv`` now reports as open, and that change was checked by a run of v34 alone. In that run the vertex finder's mutants took 1,739 s with 4 jobs, and the correlator's proofs 502 s and the vertex finder's 170 s of wall time with up to 4 proofs at a time.
+Jet and missing-energy engine:
 
-The correlator's full size is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here. Every unit scales with the top's parameters, and the build that is placed and routed is the reduced fu_top of ``syn/reduced.mk``, with TRACKS 8, HADRONIC 6, EM 4, MUONS 2, PAIR_UNITS 2, LINK_LANES 3 and CANDIDATES 8. The Makefile's lint and reduced suite, the layout configuration ``syn/orfs/config.mk`` and ``make gate`` all read that file. At that size an event meets a kept-neutral limit of 4 and 8 candidates, so both truncations occur, and the latency is 296 cycles as at the full size. ``make pnr`` lays it out whole from ``syn/orfs/config.mk`` and the SDC ``syn/fu_constraints.sdc``, which the vertex finder shares. Hold is repaired to a margin of 20 ps (HOLD_SLACK_MARGIN), because without it a routed fu_out once ended at -0.03 ps of hold slack at the slow corner. ``make pnr-units`` lays out single units at full size from the same files, with ``FU_PNR_UNIT`` naming the unit. The vertex finder is past 40,000 cells too, so ``syn/orfs/vtx_config.mk`` lays out a build with 4 of the 18 track links and every other size unchanged.
+| Figure | Result | Target | Make target |
+|---|---|---|---|
+| Top-level tests, bit-exact with the model | 50 of 50 at the full size, 49 of 50 at the reduced size with jet_seed_limit skipped for its reason | every test that applies | jet-test-top, jet-test-reduced |
+| Events checked bit-exact at one close every 63 cycles | 10,000 of 10,000 in one stream from one reset, mixed occupancy from empty to dense events | 10,000 | jet-throughput |
+| Latency from last input word to last output word | 196 cycles on every event | one value, at most 200 | jet-throughput |
+| Jets equal to the textbook iterative seeded cone on the same kept candidates | 100.0% of 2,800 events in six pile-up samples through the RTL, no miss. A denser stress sample outside the target has 34 misses in 300 events, each with SEED_LIMIT flagged | at least 99% of events | jet-accuracy |
+| MET and MHT within 1 GeV or 1%, angles within 1 degree at 10 GeV or more, against the NumPy float model | 100.0% of 2,800 events, no miss, largest differences 0.18 GeV and 0.29 degrees | at least 99% of events | jet-accuracy |
+| Synthesized cells, flattened, macros excluded | 84,061. Missed | under 65,000 | jet-synth |
+| Flip-flops, flattened | 10,461 | under 14,000 | jet-synth |
+| Cells with unit boundaries kept, against the plan's budgets | 88,042: fu_jet_cluster 41,396 (27,000), fu_jet_in 15,940 (12,000), fu_jet_seed 12,882 (10,000), 18 x fu_jet_store 6,444 (1,000 with the top), fu_jet_sums 5,540 (6,000), fu_jet_csr 4,518 (4,500), fu_jet_out 1,299 (1,500) | not judged | jet-synth |
+| Worst setup slack at 425 MHz, slow corner, before layout | +386.9 ps | 0 or more | jet-synth |
+| RAM macros | 36 fakeregfile_32x46 | | jet-synth |
+| Layout of the reduced build (REGIONS 6, KEPT 4) | not run | every net routed, no violation, no negative slack | jet-pnr |
+| Line and branch coverage of the RTL, exclusions with reasons | 99.84% of 1,256 lines, 99.81% of 530 branch arms, all 74 cover points hit | 90% | jet-coverage |
+| Formal proofs and covers | 12 of 12 pass: bank ownership and kept-count clear unbounded at 2 and 3 regions with the accept spacing they rest on, output framing, merge node order with and without its head register, staging and commit, 4 cover runs | | jet-formal |
+| Mutants | 30 killed, 0 survived, 0 not run | every mutant killed or proved equivalent, at most two waived | jet-mutants |
+
+``make check`` took 3,043 s on 8 cores in the last run (``.ci/run`` on a clean clone of the RTL and tests of this README, nothing else running), just over the 50 minutes it aims at. The correlator's chain took about 45 minutes with 3 jobs, the vertex finder's about 46 with 2 and the jet engine's about 51 with 3. The mutant runs were the longest steps, 1,959 s for the vertex finder and 1,756 s for the jet engine, and ran at the same time as the correlator's, so the three shared the cores. The proofs took 85 s of wall time for the correlator, 113 s for the vertex finder and 239 s for the jet engine.
+
+The correlator's full size is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here. Every unit scales with the top's parameters, and the build that is placed and routed is the reduced fu_top of ``syn/reduced.mk``, with TRACKS 8, HADRONIC 6, EM 4, MUONS 2, PAIR_UNITS 2, LINK_LANES 3 and CANDIDATES 8. The Makefile's lint and reduced suite, the layout configuration ``syn/orfs/config.mk`` and ``make gate`` all read that file. At that size an event meets a kept-neutral limit of 4 and 8 candidates, so both truncations occur, and the latency is 296 cycles as at the full size. ``make pnr`` lays it out whole from ``syn/orfs/config.mk`` and the SDC ``syn/fu_constraints.sdc``, which the vertex finder shares. Hold is repaired to a margin of 20 ps (HOLD_SLACK_MARGIN), because without it a routed fu_out once ended at -0.03 ps of hold slack at the slow corner. ``make pnr-units`` lays out single units at full size from the same files, with ``FU_PNR_UNIT`` naming the unit. The vertex finder is past 40,000 cells too, so ``syn/orfs/vtx_config.mk`` lays out a build with 4 of the 18 track links and every other size unchanged. The jet engine is past it as well, so ``syn/orfs/jet_config.mk`` takes the reduced build of ``syn/jet_reduced.mk``, 6 regions of 4 kept candidates with one cluster lane and every unit present, which the jet engine's reduced suite also reads.
 
 The cell totals that are judged come from the flattened synthesis, which optimizes across unit boundaries as the layout flow does. The run that keeps unit boundaries gives the per-unit split and the timing. Its timing uses an ideal clock and no wire load, and leaves out the unbuffered reset net. Cell counts of one RTL vary by a few percent between synthesis runs.
 
@@ -175,7 +238,7 @@ The correlator's accuracy figure depends on the logistic table that software pro
 
 Correlator:
 
-* ``make pnr`` has not passed, so release 1.0 of the correlator is withheld. The first layout of the whole reduced fu_top placed it, built its clock tree and routed it globally, and its detailed routing was stopped by the out-of-memory killer at 12.2 GB, 34 minutes in, while the vertex finder's layout and the CI run shared the 24 GB machine. It ran on the RTL of the reduced build before fu_top's range checks and the linker's TRACKS check were added, which elaborate to the same logic at the reduced size. After global routing the worst setup slack at the slow corner is only +6.65 ps, on the path from apb_paddr[6] through the address decode into a fu_csr bank register, so the detailed routing may turn it negative. The layout needs a machine with no other large job beside it, and more than an hour of detailed routing. The unit layouts at full size in the results ran on the RTL before the units scaled with the parameters, and fu_csr, fu_link, fu_sort and fu_puppi have no unit layout.
+* ``make pnr`` has not passed after two attempts, so release 1.0 of the correlator is withheld. Neither layout of the whole reduced fu_top reached the end of detailed routing. The first was stopped by the out-of-memory killer at 12.2 GB, 34 minutes into detailed routing, while the vertex finder's layout and the CI run shared the 24 GB machine. The second ran on the RTL of this reduced build with only smaller jobs beside it. Its synthesis gave 45,247 cells with the 29 macros, and it placed the design, built the clock tree and routed it globally in 2 hours and 8 minutes, with a worst setup slack of +6.65 ps at the slow corner after global routing, from apb_paddr[6] through the address decode into a fu_csr bank register, and no negative slack. Its detailed routing then grew to 19.4 GB and had reached 80% of its first pass with 6,847 violations to repair after 35 minutes, when it was stopped so that the rest of the session's work could run in the memory left. The layout needs the machine to itself for more than three hours and about 20 GB, and the setup slack of +6.65 ps may turn negative with routed parasitics. The unit layouts at full size in the results ran on the RTL before the units scaled with the parameters, and fu_csr, fu_link, fu_sort and fu_puppi have no unit layout.
 * The reduced build takes 45,218 cells in the layout flow's synthesis, more than the 35,000 at which a layout routes in about an hour here. fu_csr (8,825 cells with unit boundaries kept at the reduced size) holds the two configuration banks of the register map whatever the sizes, and fu_in, fu_esum and fu_pv keep most of their logic. At the reduced size the two PUPPI stores are small enough that the RAM wrapper's area rule puts them in flip-flops rather than macros, which adds about 2,700 cells.
 * ``make gate`` takes only the routed netlist of ``make pnr`` and fails without it, so it has not run on this RTL. Its last pass was on the layout flow's synthesized netlist of the former reduced build. It simulates the netlist in Verilator with the project's models of the sequential cells, ``dv/gate/fu_gate_cells.v``, because the platform's table primitive of the asynchronous set and reset flip-flop gives wrong values in Verilator when one flip-flop feeds another. Those models are checked against the platform's in Icarus on chains of every cell, not on the netlist itself.
 * The synthesis timing is before layout. With wires, clock tree and reset buffering the +695.5 ps slack will shrink. The worst path runs from apb_paddr through the address decode into a fu_csr flip-flop. Every APB output leaves a flip-flop, so no path runs from an APB input to an APB output.
@@ -190,11 +253,24 @@ Correlator:
 
 Vertex finder:
 
-* The cell target is missed after two attempts in this rework, the third and fourth overall. The first reworked fu_vtx_hist, fu_vtx_in, fu_vtx_peak and fu_vtx_merge and gave 45,951 cells flattened. The second stored the touched bits of fu_vtx_hist inverted and gave 45,329, against 45,000. Flip-flops are 7,722 against 10,000. The split with unit boundaries kept is in the results. Meeting the target needs another few hundred cells, for example from fu_vtx_centroid, which builds a full 20 x 15 product of which it uses four quotient bits, or from a leaner frame tracker.
-* The layout passes at the reduced size of 4 track links only, and the full size has no layout. It ran on the RTL of the first area rework, before the touched bits of fu_vtx_hist were stored inverted, a change of that unit alone that the layout has not seen. It took 6,452 s with 4 threads and 8.2 GB at most, 5,117 s of it in detailed routing, with the hold margin of 20 ps.
+* The cell target is met by 97 cells (44,903 against 45,000). Synthesis of unchanged units moves by a few hundred cells between runs when other units change, so a later edit of any unit can take the count over the target again.
+* The layout passes at the reduced size of 4 track links only, and the full size has no layout. It ran on the RTL of the first area rework. The touched bits of fu_vtx_hist stored inverted, the centroid's Booth product, the histogram word by two-bit division steps and the frame tracker's event ID without reset came later, and no layout has seen them, because the correlator's layout had the machine in the session that made them. It took 6,452 s with 4 threads and 8.2 GB at most, 5,117 s of it in detailed routing, with the hold margin of 20 ps.
 * The throughput stream has no input errors, discarded events, second reset, register reads or ENABLE changes. Those run only in the shorter top-level tests. Its event drawing repeats the steps of the accuracy run's generator in array form, so a change of one must be made in the other.
 * The accuracy target is loose for this arithmetic. The largest difference from the float model is 0.507 LSB, so the 1 LSB target only catches gross faults, and exactness rests on the bit-exact checks of the suite, the accuracy run and the throughput run. The accuracy run fails when a sample's bit-exact check fails.
 * Line coverage counts only statements, and most of the RTL is continuous assignments, which Verilator does not count, so the 100% says less than it seems. Coverage excludes nine default arms of the generated reciprocal table and two constant functions of the merge tree, with their reasons in dv/vtx/coverage/exclusions.txt. The constant phase function of ``rtl/include/fu_vtx_phase.vh`` runs only at elaboration and is not counted, like every include file.
-* Mutants v20 (the reset value of the merge read bank) and v33 (the reset value of the histogram's forwarding flag) are waived, argued from the RTL and not proved, because an eqy partition starts from any register state. A proof of v33 from reset by SymbiYosys passed its base case and did not finish its induction, so it is not kept. Mutant v34 (the last window position 256 - W computed as W - 256) survives and is open in ``dv/vtx/mutants/open.tsv``. It changes a result only with a nonzero bin 256 to 259 or a WINDOW above 4, which the design never has, as argued there, and with both waivers taken the mutant target is missed until a test or a proof settles it. The mutant run reports it as open and does not fail on it.
+* Mutants v20 (the reset value of the merge read bank) and v33 (the reset value of the histogram's forwarding flag) are waived, argued from the RTL and not proved, because an eqy partition starts from any register state. A proof of v33 from reset by SymbiYosys passed its base case and did not finish its induction, so it is not kept. Mutant v34 (the last window position 256 - W computed as W - 256) survives its test and is proved equivalent by k-induction on a miter of fu_vtx_peak and its mutant (``dv/vtx/mutants/v34.sby``), under two assumptions from the datasheet and the checker: WINDOW is at most 4 and every bin at position 256 or above is zero.
 * Formal proofs cover the read-modify-write forwarding of one fu_vtx_hist and the bank ownership of fu_vtx_in, two or five fu_vtx_hist and fu_vtx_merge. The merge adder trees, the peak search, the centroid, the output framing and the staging and commit rules of fu_vtx_csr are checked in simulation only. The new peak search and merge trees were compared with the former ones in simulation outside CI, not proved equal. The RAM macro path is proved only through the flop build of the wrapper.
 * The word and lane of a histogram bin come from eight steps of a division by 5 written for five lanes. An exhaustive check of every bin ran outside CI, and the suite checks them end to end through the model.
+
+Jet and missing-energy engine:
+
+* The cell target is missed after two attempts. The first full build gave 87,141 cells flattened. The second took an octant table for the cosine and sine, dropped the read hold of the stores' cluster copies and shortened the hold of fu_jet_sums' outputs, and gave 84,061 against 65,000. Flip-flops (10,461) and timing before layout meet their targets. The building blocks that the plan's budget rests on come out larger when synthesized alone here: a cone unit 689 cells against 580, a table port 822 against 600 and a registered 16 x 16 multiply 1,594 against 1,200. fu_jet_cluster, which holds 30 cone units, six multiplies and the table ports, takes 41,396 cells against 27,000, and fu_jet_in, fu_jet_seed and the stores are over their budgets too, as the results list. Each bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library, and the units hold about 3,000 such bits.
+* ``make jet-pnr`` has not run, so the clock target after layout at the reduced size is not measured. The layout needs the machine to itself at the start of a session, and the correlator's layout had it in this one. The reduced build is REGIONS 6, KEPT 4 with one cluster lane, whose synthesis is not yet measured in the layout flow.
+* Formal proofs cover the store bank ownership and kept-count clear of fu_jet_in with fu_jet_store at 2 and 3 regions, the output framing of fu_jet_out, one merge node of the seed tree and the staging rule of fu_jet_csr. The readers' use of the banks, the stored words, the whole seed tree, fu_jet_cluster, fu_jet_sums, the RAM macro path and the register reads, sticky bits and counters are checked in simulation only.
+* The mutant draw has no per-unit minimum, and every line of fu_jet_store is control logic, so the store's bank map, carry and kept counts have no mutant row. The shared mutant runner copies the live tree for each mutant, so an RTL edit during a run mixes versions.
+* Verilator 5.052 reported false failures of ``$stable`` and ``|=>`` on signals that a bound checker read by hierarchical name, while the signals were stable. The bank checker uses registered copies instead. Other checkers written that way were not re-examined, so some of their properties may be weaker than they read.
+* The scenarios of jet_enable_edges and jet_random_mix_1 to 3 do not declare their emitted events, so the testbench's watchdog and emitted count do not apply there. The model still compares every cycle. The frame that jet_reset_mid_traffic sends in the first cycle after reset is always discarded by the ENABLE set that must follow a reset, so the test shows only that it is taken without a flag.
+* Coverage leaves one branch arm of fu_jet_seed_node uncovered, a registered node popped while an input has no head, which appears unreachable inside the seed tree but is not proved so. Idle cluster lanes look up the cosine table with stale store data, which is never summed but counts towards the table's coverage.
+* The suite runs at the full size and at REGIONS 6, KEPT 4 only. Other legal sizes are linted and elaborated by ``make jet-lint`` and ``make jet-elab`` at those two sizes only, and some were simulated by the unit designers outside CI. At four legal sizes (REGIONS 13 with KEPT 7, 19 with KEPT 5 or 7, 20 with KEPT 7) one region can be read by two cluster lanes in different cycles.
+* ``syn/jet_elab.ys`` names the reduced size itself rather than reading ``syn/jet_reduced.mk``, so the two must be changed together.
+* fu_jet_sums stores about 1,100 bits of jet arrays and CORDIC datapath without reset, each written in every event before it is read.
