@@ -179,6 +179,38 @@ def crash_text(error):
     return "model crashed: %r" % (error,)
 
 
+def replay_lines(handle, reader, make_checker):
+    """Reads a log and replays each cycle once every line of it is read, so a log can be checked as it grows.
+
+    reader is a fresh LogReader of the block and make_checker(cycles, config)
+    builds its LogChecker. Gives the checker, the CONFIG settings and the
+    parse errors, a model crash among them.
+    """
+    checker = None
+    crash = None
+    for line in handle:
+        reader.feed(line)
+        if crash is not None or reader.previous < 2:
+            continue
+        if checker is None:
+            checker = make_checker(reader.cycles, reader.config)
+        try:
+            checker.run_until(reader.previous - 2)
+        except Exception as error:  # a model crash is a failure, never a pass
+            crash = error
+    reader.finish()
+    if checker is None:
+        checker = make_checker(reader.cycles, reader.config)
+    if crash is None:
+        try:
+            checker.run_until(reader.last_cycle())
+        except Exception as error:  # a model crash is a failure, never a pass
+            crash = error
+    if crash is not None:
+        reader.errors.append(crash_text(crash))
+    return checker, reader.config, reader.errors
+
+
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------

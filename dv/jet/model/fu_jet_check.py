@@ -12,8 +12,8 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 sys.path.insert(1, os.path.join(HERE, "..", "..", "model"))
 
-from fu_log_check import (BIT, HEX16, LogChecker, LogReader, check, crash_text, event_result,  # noqa: E402
-                          parse_apb, parse_bit, parse_common)
+from fu_log_check import (BIT, HEX16, LogChecker, LogReader, check, event_result,  # noqa: E402
+                          parse_apb, parse_bit, parse_common, replay_lines)
 from fu_jet_model import FLAG_NAMES, LATENCY, JetModel, Sizes, register_name, signed  # noqa: E402
 
 SIZE_KEYS = {"REGIONS": "regions", "KEPT": "kept"}
@@ -245,31 +245,7 @@ class Checker(LogChecker):
 
 
 def check_lines(handle):
-    """Reads a log and replays each cycle once every line of it is read, so a log can be checked as it grows."""
-    reader = JetLogReader()
-    checker = None
-    crash = None
-    for line in handle:
-        reader.feed(line)
-        if crash is not None or reader.previous < 2:
-            continue
-        if checker is None:
-            checker = Checker(reader.cycles, reader.config)
-        try:
-            checker.run_until(reader.previous - 2)
-        except Exception as error:  # a model crash is a failure, never a pass
-            crash = error
-    reader.finish()
-    if checker is None:
-        checker = Checker(reader.cycles, reader.config)
-    if crash is None:
-        try:
-            checker.run_until(reader.last_cycle())
-        except Exception as error:  # a model crash is a failure, never a pass
-            crash = error
-    if crash is not None:
-        reader.errors.append(crash_text(crash))
-    return checker, reader.config, reader.errors
+    return replay_lines(handle, JetLogReader(), Checker)
 
 
 # -----------------------------------------------------------------------------
