@@ -213,9 +213,12 @@ jet-lint:
 	slang $(JET_SLANG_FLAGS)
 	slang $(JET_SLANG_FLAGS) $(JET_REDUCED)
 
+JET_READ := read_slang --allow-use-before-declare -I $(INCLUDE) -f $(JET_LIST) --top $(JET_TOP)
+
 jet-elab:
 	mkdir -p $(BUILD)/jet_elab
-	yosys -q -l $(BUILD)/jet_elab/elab.log -s syn/jet_elab.ys
+	yosys -q -l $(BUILD)/jet_elab/elab.log -p '$(JET_READ); script syn/jet_elab.ys'
+	yosys -q -l $(BUILD)/jet_elab/elab_reduced.log -p '$(JET_READ) $(JET_REDUCED); script syn/jet_elab.ys'
 
 jet-test: jet-test-model jet-test-unit jet-test-top jet-test-reduced jet-accuracy jet-throughput
 

@@ -1,26 +1,14 @@
 # =============================================================================
 # jet_elab.ys
-# Structural checks of the whole jet engine at two sizes
+# Structural checks of the elaborated jet engine
 # =============================================================================
-read_slang --allow-use-before-declare -I rtl/include -f rtl/fu_jet.f --top fu_jet_top
+# The Makefile reads the design at each size of the jet engine, the full size
+# and the reduced size of syn/jet_reduced.mk, and then runs this script.
 hierarchy -check -top fu_jet_top
 proc
 
 # A net driven from two processes is reported before opt_clean can remove it
 # as unused, which hides a shared loop variable.
-check -assert -noinit
-flatten
-opt_clean
-check -assert -noinit
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
-
-# -----------------------------------------------------------------------------
-# Reduced size of syn/jet_reduced.mk
-# -----------------------------------------------------------------------------
-design -reset
-read_slang --allow-use-before-declare -I rtl/include -f rtl/fu_jet.f --top fu_jet_top -G REGIONS=6 -G KEPT=4
-hierarchy -check -top fu_jet_top
-proc
 check -assert -noinit
 flatten
 opt_clean

@@ -272,5 +272,4 @@ Jet and missing-energy engine:
 * The scenarios of jet_enable_edges and jet_random_mix_1 to 3 do not declare their emitted events, so the testbench's watchdog and emitted count do not apply there. The model still compares every cycle. The frame that jet_reset_mid_traffic sends in the first cycle after reset is always discarded by the ENABLE set that must follow a reset, so the test shows only that it is taken without a flag.
 * Coverage leaves one branch arm of fu_jet_seed_node uncovered, a registered node popped while an input has no head, which appears unreachable inside the seed tree but is not proved so. Idle cluster lanes look up the cosine table with stale store data, which is never summed but counts towards the table's coverage.
 * The suite runs at the full size and at REGIONS 6, KEPT 4 only. Other legal sizes are linted and elaborated by ``make jet-lint`` and ``make jet-elab`` at those two sizes only, and some were simulated by the unit designers outside CI. At four legal sizes (REGIONS 13 with KEPT 7, 19 with KEPT 5 or 7, 20 with KEPT 7) one region can be read by two cluster lanes in different cycles.
-* ``syn/jet_elab.ys`` names the reduced size itself rather than reading ``syn/jet_reduced.mk``, so the two must be changed together.
 * fu_jet_sums stores about 1,100 bits of jet arrays and CORDIC datapath without reset, each written in every event before it is read.
