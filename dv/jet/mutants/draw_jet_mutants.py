@@ -5,12 +5,13 @@
 # =============================================================================
 #
 # Usage: draw_jet_mutants.py [--seed S] [--count N] [--output FILE] [--candidates FILE]
-#        draw_jet_mutants.py --add --seed S [--count N] [--class control|data]
+#        draw_jet_mutants.py --add --seed S [--count N] [--class control|data] [--unit UNIT]
 #        draw_jet_mutants.py --check
 # Runs dv/mutants/draw_mutants.py with the jet engine's file set, units,
 # table and test rules. Classes, operators, the shuf draw and the options are
-# those of that script.
+# those of that script, and --unit limits an added draw to one unit's files.
 
+import argparse
 import pathlib
 import re
 import sys
@@ -97,8 +98,13 @@ def elaboration_lines(lines):
 
 correlator_candidates = draw_mutants.Source.candidates
 
+# Unit of an added draw limited by --unit
+ONLY_UNIT = None
+
 
 def jet_candidates(source):
+    if ONLY_UNIT is not None and source.unit != ONLY_UNIT:
+        return
     skipped = elaboration_lines(source.lines)
     for number, kind, in_reset in correlator_candidates(source):
         if number not in skipped:
@@ -106,6 +112,25 @@ def jet_candidates(source):
 
 
 draw_mutants.Source.candidates = jet_candidates
+
+# -----------------------------------------------------------------------------
+# Continued assignments
+# -----------------------------------------------------------------------------
+# A nonblocking assignment continued on the next line ends in "<=", which the
+# correlator's relation operator takes for a comparison, and the mutant would
+# not build. The operator is applied to the rest of such a line.
+correlator_shift_relation = draw_mutants.shift_relation
+
+
+def jet_shift_relation(code, source):
+    head = code.rstrip()
+    if not head.endswith("<="):
+        return correlator_shift_relation(code, source)
+    new = correlator_shift_relation(head[:-2], source)
+    return None if new is None else new + code[len(head) - 2:]
+
+
+draw_mutants.shift_relation = jet_shift_relation
 
 # -----------------------------------------------------------------------------
 # Test choice
@@ -156,5 +181,21 @@ draw_mutants.TEST_RULES = (
     (None, "data", None, "jet_random_mix_1"),
 )
 
+
+# -----------------------------------------------------------------------------
+# Options
+# -----------------------------------------------------------------------------
+def main():
+    global ONLY_UNIT
+    parser = argparse.ArgumentParser(add_help=False)
+    parser.add_argument("--unit", choices=draw_mutants.UNITS)
+    known, rest = parser.parse_known_args()
+    if known.unit and ("--add" not in rest or "--check" in rest):
+        raise SystemExit("draw: --unit limits an added draw only, use it with --add")
+    ONLY_UNIT = known.unit
+    sys.argv = sys.argv[:1] + rest
+    return draw_mutants.main()
+
+
 if __name__ == "__main__":
-    sys.exit(draw_mutants.main())
+    sys.exit(main())
