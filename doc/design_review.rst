@@ -137,7 +137,7 @@ The units were later made to scale with the top's parameters for the reduced bui
      - The reference count holds only until the next ``pv_done`` at T0+135 and the keep and reference masks until the next ``esum_done`` at T0+179, while the second PUPPI pass still runs. At the full rate an event of 20 primary tracks followed by one of 3 would weigh its second block against 3 references.
      - major
      - fu_puppi copies the reference count at ``esum_done`` and both masks when it loads the event. The RTL did so already, and the plan now says so.
-     - back_to_back_full and forward_full at both sizes. No test alternates large and small events on purpose.
+     - alternate_large_small at both sizes, which alternates events at every link's capacity with events of at most three candidates at one close every 63 cycles, and back_to_back_full and forward_full.
    * - 19
      - The sorter's phase table gave neutral block 1 as sorted at its load cycle, so the final merge would read it two or three cycles before its last stage.
      - major

@@ -481,7 +481,7 @@ Bit Name              Edge that ends  Cause cycle
 10  OUTPUT_STALL      H + 1           H of the held event
 === ================= =============== ==========================================================================
 
-CAPACITY, RANGE and FRAMING rise for every word that causes them, whether or not its event is accepted, and also while the enable bit is clear. An object word outside any frame raises nothing. The span check of a word in cycle W uses the bank that is active in cycle W + 2, which for a word of an accepted event is the bank of that event. The event errors rise at the cycle in which the unit that finds them handles the event, at the offsets above at every legal size. PUPPI_SATURATE rises with the last neutral weight, whose cycle follows PAIR_UNITS. They rise for every accepted event whose header carries the flag, including an event later dropped at the output. A reset clears every sticky bit and cancels every rise still to come.
+CAPACITY, RANGE and FRAMING rise for every word that causes them, whether or not its event is accepted, and also while the enable bit is clear. An object word outside any frame raises nothing. The span check of a word in cycle W uses the bank that is active in cycle W + 2. For a word of an accepted event that is the bank of that event, except for a word in the cycle after the previous event's close, which is checked against the previous event's bank when a swap takes effect at that close. The event errors rise at the cycle in which the unit that finds them handles the event, at the offsets above at every legal size. PUPPI_SATURATE rises with the last neutral weight, whose cycle follows PAIR_UNITS. They rise for every accepted event whose header carries the flag, including an event later dropped at the output. A reset clears every sticky bit and cancels every rise still to come.
 
 The counters advance at the edges listed below. EVENT_COUNT and DROP_COUNT advance at the retire edge of section 7.
 

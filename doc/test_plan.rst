@@ -87,6 +87,8 @@ The tests below exercise the three modes, the reserved mode, the configuration b
      - Back-to-back events through every ordered pair of modes, reserved mode included.
    * - bank_swap_back_to_back
      - Swap requests sampled from 40 cycles before to 62 cycles after a close, STATUS and CONTROL reads, and writes to the bank left by the swap while it is busy and once it is idle.
+   * - alternate_large_small
+     - 48 events at one close every 63 cycles that alternate an event with every link at its capacity and an event of at most three candidates, so the second PUPPI pass of each large event runs while the next small event is processed. The later clusters of a large event sit on its later tracks, so its second PUPPI block depends on references beyond the first three. Every per-event value differs between neighbours. The event ID differs in every bit from a large event to the small one after it, the mode runs through every ordered pair from a large to a small event, and the bank changes through a swap request in every event, as do both vertex positions and their valid bits, the candidate count and the flags. Forward events carry no valid vertex, so a neighbour's vertex would clear their NO_VERTEX flag.
    * - bank_programming_idle
      - A reset after configuration, then both banks programmed while disabled and empty, and an immediate swap.
    * - apb_busy_banks
@@ -190,14 +192,15 @@ Truncation
 
 A test definition can name header flags that the test must reach (key ``reaches``). The checker then fails the test unless at least one emitted event carries each named flag in the model's result. Every emitted event is also compared with the design, so the design raised the flag in that event too. The tests below name flags. The names hold at the full and the reduced size, and a run at other sizes can miss them. At the reduced size a full event has more clusters than the kept-neutral limit and more candidates than CANDIDATES, so most tests also meet both truncations without naming them.
 
-=================== ==============================
-Test                Flags it must reach
-=================== ==============================
-saturated           NEUTRAL_TRUNC, CANDIDATE_TRUNC
-sticky_rise_cycles  NEUTRAL_TRUNC, CANDIDATE_TRUNC
-forward_full        NEUTRAL_TRUNC
-equal_pt_ties       CANDIDATE_TRUNC
-=================== ==============================
+===================== ===============================================
+Test                  Flags it must reach
+===================== ===============================================
+saturated             NEUTRAL_TRUNC, CANDIDATE_TRUNC
+sticky_rise_cycles    NEUTRAL_TRUNC, CANDIDATE_TRUNC
+forward_full          NEUTRAL_TRUNC
+equal_pt_ties         CANDIDATE_TRUNC
+alternate_large_small CAPACITY, RANGE, NO_VERTEX, NEUTRAL_TRUNC, CANDIDATE_TRUNC
+===================== ===============================================
 
 Exclusions
 ~~~~~~~~~~

@@ -4,14 +4,16 @@
 # =============================================================================
 
 import copy
+import math
 import pathlib
 import subprocess
 import tempfile
 
 from gen_cases import (ADDRESS_CONTROL, ADDRESS_IRQ_ENABLE, BANK_BASES, BANK_GAIN_TABLE, BANK_LOGISTIC_TABLE,
-                       CONTROL_ENABLE, CONTROL_SWAP, EM, EVENT_INTERVAL, HADRONIC, MUONS, OBJECT_LINKS, SIZES,
-                       STICKY_ALL, TRACKS, bank_writes, clamp, cluster, encode_event, logistic_weight, muon,
+                       CONTROL_ENABLE, CONTROL_SWAP, EM, EVENT_INTERVAL, FULL_SIZES, HADRONIC, MUONS, OBJECT_LINKS,
+                       SIZES, STICKY_ALL, TRACKS, bank_writes, clamp, cluster, encode_event, logistic_weight, muon,
                        random_content, random_position, random_pt, random_vertex, track)
+from recipes_errors import reserved_bit
 
 REPOSITORY = pathlib.Path(__file__).resolve().parents[2]
 
@@ -402,6 +404,214 @@ def recipe_bank_programming_idle(builder):
 
 
 # -----------------------------------------------------------------------------
+# Large and small events alternated
+# -----------------------------------------------------------------------------
+ALTERNATE_ROUND = 12
+ALTERNATE_Z_SPAN = (-400, 400)
+ALTERNATE_Z_APART = 90
+ALTERNATE_SWAP_OFFSET = -30
+# 64 log2 of a typical PUPPI sum of these events
+ALTERNATE_LOG2_SUM = 1000
+VALID_BITS = ((1, 1), (1, 0), (0, 1))
+SMALL_PLANS = ("plain", "range", "capacity")
+
+
+def alternate_modes(rounds):
+    """Modes that differ between neighbours, in rounds of rising and falling order.
+
+    Over two rounds a large event is followed by a small one in every ordered
+    pair of the three modes.
+    """
+    modes = []
+    for round_number in range(rounds):
+        step = 1 if round_number % 2 == 0 else -1
+        modes += [(step * index) % 3 for index in range(ALTERNATE_ROUND)]
+    return modes
+
+
+def alternate_ids(first, count):
+    """Event IDs with every bit changed from a large event to the small one after it."""
+    large = [(first + number) & 0xFFFF for number in range(count)]
+    # ~x equals x + 1 only for x of 0x7FFF and 0xFFFF, so keep clear of both
+    while any(identity in (0x7FFF, 0xFFFF) for identity in large):
+        large = [(identity - count) & 0xFFFF for identity in large]
+    return [identity for value in large for identity in (value, ~value & 0xFFFF)]
+
+
+def alternate_logistic(bank, variant):
+    """Logistic steps centred where these events' sums fall, so a changed sum changes the weight."""
+    for mode_number, mode in enumerate(bank["modes"]):
+        shift = 1 + (mode_number + variant) % 2
+        table_offset = 24 * mode_number - 40 * variant
+        mode.update(logistic_shift=shift, logistic_base=ALTERNATE_LOG2_SUM - ((128 - table_offset) << shift))
+
+
+def far_vertices(rng, previous):
+    """Two vertex positions apart from each other and from the previous event's."""
+    while True:
+        z0 = (rng.randint(*ALTERNATE_Z_SPAN), rng.randint(*ALTERNATE_Z_SPAN))
+        values = list(z0) + list(previous)
+        if all(abs(first - second) >= ALTERNATE_Z_APART
+               for index, first in enumerate(values) for second in values[index + 1:]):
+            return z0
+
+
+def chosen_vertex(mode, vertex):
+    select = mode["vertex_select"]
+    for number in (select, 1 - select):
+        if vertex["valid"][number]:
+            return vertex["z0"][number]
+    return None
+
+
+def band_cut(mode, eta):
+    if eta < mode["eta_edge0"]:
+        return mode["z0_cuts"][0]
+    if eta < mode["eta_edge1"]:
+        return mode["z0_cuts"][1]
+    return mode["z0_cuts"][2]
+
+
+def alternate_track(rng, mode, vertex, position, pt, primary, quality=15):
+    """A track inside or just outside the z0 cut of its band around the chosen vertex."""
+    eta, phi = position
+    chosen = chosen_vertex(mode, vertex)
+    if chosen is None:
+        z0 = rng.randint(-480, 480)
+    else:
+        cut = band_cut(mode, eta)
+        if primary:
+            z0 = chosen + rng.choice((-cut, cut, rng.randint(-cut, cut), rng.randint(-cut, cut)))
+        else:
+            others = [z for z, valid in zip(vertex["z0"], vertex["valid"]) if valid and abs(z - chosen) > cut + 8]
+            if others and rng.random() < 0.6:
+                z0 = rng.choice(others) + rng.randint(-8, 8)
+            else:
+                z0 = chosen + rng.choice((-1, 1)) * rng.choice((cut + 1, rng.randint(cut + 1, cut + 60)))
+    return track(pt, clamp(eta, (-240, 239)), clamp(phi, (-200, 199)), clamp(z0, (-511, 511)), quality)
+
+
+def large_position(rng):
+    """A spot in the margin, or in a part of the core as dense as the full size's core."""
+    if rng.random() < 0.1:
+        return random_position(rng, 1.0)
+    scale = min(1.0, math.sqrt(TRACKS / FULL_SIZES["TRACKS"]))
+    return round(rng.randint(-200, 199) * scale), round(rng.randint(-160, 159) * scale)
+
+
+def large_content(rng, mode, vertex, primary_fraction, used_clusters):
+    """Every link at its capacity, the used clusters spread over the tracks in index order."""
+    tracks = []
+    for _ in range(TRACKS):
+        pt = rng.randint(8, 500) if rng.random() < 0.85 else rng.randint(500, 3000)
+        quality = 15 if rng.random() < 0.8 else rng.randint(0, 5)
+        tracks.append(alternate_track(rng, mode, vertex, large_position(rng), pt, rng.random() < primary_fraction,
+                                      quality))
+    clusters = []
+    for number in range(HADRONIC + EM):
+        # Later clusters sit on later tracks and are harder, so the second
+        # PUPPI block is emitted and depends on references past the first few.
+        anchor = tracks[min(number * TRACKS // used_clusters, TRACKS - 1)]
+        late = 2 * number >= used_clusters
+        if rng.random() < 0.12:
+            eta, phi = large_position(rng)
+        else:
+            distance = rng.randint(12, 45)
+            eta = clamp(anchor["eta"] + rng.choice((-1, 1)) * rng.randint(0, distance), (-240, 239))
+            phi = clamp(anchor["phi"] + rng.choice((-1, 1)) * rng.randint(0, distance), (-200, 199))
+        clusters.append(cluster(rng.randint(800 if late else 100, 5000 if late else 4000), eta, phi,
+                                rng.getrandbits(1)))
+    muons = []
+    for _ in range(MUONS):
+        anchor = rng.choice(tracks)
+        muons.append(muon(clamp(anchor["eta"] + rng.randint(-6, 6), (-240, 239)),
+                          clamp(anchor["phi"] + rng.randint(-6, 6), (-200, 199)), rng.randint(0, 65535)))
+    return {"track": tracks, "hadronic": clusters[:HADRONIC], "em": clusters[HADRONIC:], "muon": muons}
+
+
+def small_content(rng, mode, vertex, mode_number):
+    """A few objects around one spot, at most three candidates, the neutrals near the references.
+
+    Forward events take their references from the neutrals, so they get two
+    or three clusters, and the other modes one cluster and one or two primary
+    tracks.
+    """
+    centre = (rng.randint(-150, 150), rng.randint(-110, 110))
+
+    def near(spread):
+        return centre[0] + rng.randint(-spread, spread), centre[1] + rng.randint(-spread, spread)
+
+    track_count = rng.randint(1, min(3, TRACKS))
+    tracks = [alternate_track(rng, mode, vertex, near(20), rng.randint(10, 200), index < 2)
+              for index in range(track_count)]
+    if mode_number == MODE_FORWARD:
+        count = rng.randint(2, min(3, HADRONIC + EM))
+        on_hadronic = max(count - EM, min(HADRONIC, count - 1))
+    else:
+        count = 1
+        on_hadronic = 1 if mode_number == MODE_ENDCAP or rng.random() < 0.7 else 0
+    clusters = [cluster(rng.randint(150, 1500), *near(25), rng.getrandbits(1)) for _ in range(count)]
+    hadronic = clusters[:on_hadronic]
+    em = [dict(thing, em_flag=0) for thing in clusters[on_hadronic:]]
+    muons = [muon(tracks[0]["eta"] + 1, tracks[0]["phi"] - 1)] if rng.random() < 0.4 else []
+    return {"track": tracks, "hadronic": hadronic, "em": em, "muon": muons}
+
+
+def recipe_alternate_large_small(builder):
+    """Large and small events alternated at one close every 63 cycles.
+
+    Every per-event value differs between neighbours: the event ID, the mode,
+    the bank (a swap is requested in every event), both vertex positions and
+    their valid bits, the references, the candidate count and the flags.
+    Forward events, which use the vertex only for NO_VERTEX, have no valid
+    vertex, so their neighbours' vertices would clear that flag.
+    """
+    rng = builder.rng
+    for variant, bank in enumerate(builder.banks):
+        distinct_modes(bank, variant)
+        alternate_logistic(bank, variant)
+    modes = alternate_modes(builder.parameter("rounds", 4))
+    identities = alternate_ids(builder.next_id, len(modes) // 2)
+    previous_z0 = ()
+    previous_valid = None
+    previous_vertices = []
+    for number, mode_number in enumerate(modes):
+        bank = builder.banks[number % 2]
+        mode = bank["modes"][mode_number]
+        z0 = far_vertices(rng, previous_z0)
+        plan = "large" if number % 2 == 0 else SMALL_PLANS[number // 2 % len(SMALL_PLANS)]
+        if mode_number == MODE_FORWARD:
+            valid = (0, 0)
+        else:
+            valid = rng.choice([bits for bits in VALID_BITS if bits != previous_valid])
+        vertex = {"z0": z0, "valid": valid}
+        if plan == "large" and mode_number == MODE_ENDCAP:
+            content = large_content(rng, mode, vertex, 0.85, HADRONIC)
+        elif plan == "large":
+            content = large_content(rng, mode, vertex, 0.7, HADRONIC + EM)
+        else:
+            content = small_content(rng, mode, vertex, mode_number)
+        content["vertex"] = [vertex]
+        if plan == "capacity":
+            # the extra vertex word repeats the neighbour's, and is discarded
+            content["vertex"] += previous_vertices
+        elif mode_number == MODE_FORWARD and number // 3 % 2 == 1:
+            content["vertex"] = []
+        if plan == "range":
+            spoiled = dict(content["track"][0], reserved=reserved_bit(rng, "track"))
+            content["track"].insert(rng.randint(0, len(content["track"])), spoiled)
+        event = builder.new_event()
+        event.event_id = identities[number]
+        encode_event(rng, event, content, bank, mode_number)
+        # A swap requested while the event arrives applies at its close, so
+        # the next event takes the other bank.
+        if number + 1 < len(modes):
+            event.apb.append((ALTERNATE_SWAP_OFFSET, write(ADDRESS_CONTROL, CONTROL_ENABLE | CONTROL_SWAP)))
+        builder.active_bank = (number + 1) % 2
+        previous_z0, previous_valid, previous_vertices = z0, valid, [vertex]
+
+
+# -----------------------------------------------------------------------------
 # APB during traffic
 # -----------------------------------------------------------------------------
 def table_sample(rng, entries, count):
@@ -642,6 +852,7 @@ RECIPES = {
     "mode_switch_all_orders": recipe_mode_switch_all_orders,
     "bank_swap_back_to_back": recipe_bank_swap_back_to_back,
     "bank_programming_idle": recipe_bank_programming_idle,
+    "alternate_large_small": recipe_alternate_large_small,
     "apb_busy_banks": recipe_apb_busy_banks,
     "apb_retire_edge": recipe_apb_retire_edge,
     "apb_first_cycle_after_reset": recipe_apb_first_cycle_after_reset,
