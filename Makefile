@@ -23,11 +23,11 @@ REDUCED    := $(addprefix -G,$(call name_value,$(FU_REDUCED_PARAMS)))
 .PHONY: all check check-correlator check-vtx check-jet clean
 .PHONY: lint lint-correlator lint-verilator lint-slang elab elab-correlator test test-correlator test-model
 .PHONY: test-unit test-top test-reduced accuracy accuracy-model throughput coverage coverage-correlator formal
-.PHONY: formal-correlator mutants mutants-correlator synth pnr pnr-units gate
+.PHONY: formal-correlator mutants mutants-correlator synth pnr pnr-synth pnr-units gate
 .PHONY: vtx-lint vtx-elab vtx-test vtx-test-model vtx-test-unit vtx-test-top vtx-two-modes vtx-accuracy
-.PHONY: vtx-accuracy-model vtx-throughput vtx-coverage vtx-formal vtx-mutants vtx-synth vtx-pnr
+.PHONY: vtx-accuracy-model vtx-throughput vtx-coverage vtx-formal vtx-mutants vtx-synth vtx-pnr vtx-pnr-synth
 .PHONY: jet-lint jet-elab jet-test jet-test-model jet-test-unit jet-test-top jet-test-reduced jet-accuracy
-.PHONY: jet-throughput jet-coverage jet-formal jet-mutants jet-synth jet-pnr
+.PHONY: jet-throughput jet-coverage jet-formal jet-mutants jet-synth jet-pnr jet-pnr-synth
 
 all: lint elab test
 
@@ -136,6 +136,9 @@ synth:
 pnr:
 	bash syn/orfs/run_pnr.sh $(BUILD)/pnr
 
+pnr-synth:
+	bash syn/orfs/run_pnr.sh --synth $(BUILD)/pnr
+
 pnr-units:
 	status=0; for unit in $(PNR_UNITS); do \
 	  FU_PNR_UNIT=$$unit bash syn/orfs/run_pnr.sh $(BUILD)/pnr_units || status=1; \
@@ -196,6 +199,9 @@ vtx-synth:
 
 vtx-pnr:
 	FU_PNR_CONFIG=syn/orfs/vtx_config.mk bash syn/orfs/run_pnr.sh $(BUILD)/vtx_pnr
+
+vtx-pnr-synth:
+	FU_PNR_CONFIG=syn/orfs/vtx_config.mk bash syn/orfs/run_pnr.sh --synth $(BUILD)/vtx_pnr
 
 # -----------------------------------------------------------------------------
 # Jet and missing-energy engine
@@ -258,6 +264,9 @@ jet-synth:
 
 jet-pnr:
 	FU_PNR_CONFIG=syn/orfs/jet_config.mk bash syn/orfs/run_pnr.sh $(BUILD)/jet_pnr
+
+jet-pnr-synth:
+	FU_PNR_CONFIG=syn/orfs/jet_config.mk bash syn/orfs/run_pnr.sh --synth $(BUILD)/jet_pnr
 
 clean:
 	rm -rf $(BUILD)

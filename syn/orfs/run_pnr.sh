@@ -4,18 +4,26 @@
 # Place and route with routing, DRC and two-corner timing checks
 # =============================================================================
 #
-# Usage: syn/orfs/run_pnr.sh [--check] [work folder]
+# Usage: syn/orfs/run_pnr.sh [--check | --synth] [work folder]
 # --check reads the reports of a finished run without running the flow.
+# --synth runs the flow's synthesis alone and reports its cell count.
 # FU_PNR_UNIT=<unit> lays out that unit alone instead of the reduced fu_top.
 # FU_PNR_CONFIG names another configuration, such as syn/orfs/vtx_config.mk.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 check_only=0
-if [ "${1:-}" = "--check" ]; then
-  check_only=1
-  shift
-fi
+synth_only=0
+case "${1:-}" in
+  --check)
+    check_only=1
+    shift
+    ;;
+  --synth)
+    synth_only=1
+    shift
+    ;;
+esac
 work=${1:-$root/build/pnr}
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
@@ -34,7 +42,9 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work")
 # -----------------------------------------------------------------------------
 # Flow
 # -----------------------------------------------------------------------------
-if [ $check_only -eq 0 ]; then
+if [ $synth_only -eq 1 ]; then
+  "${flow[@]}" synth || fail "flow synthesis failed, see $work/logs"
+elif [ $check_only -eq 0 ]; then
   "${flow[@]}" finish || fail "flow failed, see $work/logs"
 fi
 
@@ -44,6 +54,22 @@ folder() {
 results=$(folder RESULTS_DIR)
 reports=$(folder REPORTS_DIR)
 logs=$(folder LOG_DIR)
+# Cells of the flow's synthesis, macros excluded, from the top's statistics
+synth_report=$reports/synth_stat.txt
+[ -f "$synth_report" ] || fail "missing report $synth_report"
+read -r synth_cells synth_macros synth_flops < <(awk '
+  $3 == "cells" && NF == 3 && cells == "" { cells = $1; next }
+  cells != "" && NF == 3 && $3 ~ /^fake(ram|regfile)/ { macros += $1; next }
+  cells != "" && NF == 3 && $3 ~ /^DFF/ { flops += $1; next }
+  END { if (cells != "") printf "%d %d %d\n", cells - macros, macros, flops }' "$synth_report")
+[ -n "${synth_cells:-}" ] || fail "no cell count in $synth_report"
+synth_line=$(printf '%-28s %d, of which %d flip-flops, and %d macros' "synthesized cells" \
+  "$synth_cells" "$synth_flops" "$synth_macros")
+if [ $synth_only -eq 1 ]; then
+  echo "$synth_line" | tee "$reports/synth_summary.txt"
+  exit 0
+fi
+
 [ -f "$results/6_final.odb" ] || fail "no final layout in $results"
 
 "${flow[@]}" --no-print-directory run RUN_SCRIPT="$root/syn/orfs/corner_timing.tcl" \
@@ -60,15 +86,6 @@ for file in "$drc_report" "$route_log" "$corner_report" "$finish_report"; do
   [ -f "$file" ] || fail "missing report $file"
 done
 
-# Cells of the flow's synthesis, macros excluded, from the top's statistics
-synth_report=$reports/synth_stat.txt
-[ -f "$synth_report" ] || fail "missing report $synth_report"
-read -r synth_cells synth_macros synth_flops < <(awk '
-  $3 == "cells" && NF == 3 && cells == "" { cells = $1; next }
-  cells != "" && NF == 3 && $3 ~ /^fake(ram|regfile)/ { macros += $1; next }
-  cells != "" && NF == 3 && $3 ~ /^DFF/ { flops += $1; next }
-  END { if (cells != "") printf "%d %d %d\n", cells - macros, macros, flops }' "$synth_report")
-[ -n "${synth_cells:-}" ] || fail "no cell count in $synth_report"
 
 drc_count=$(grep -c '^violation type:' "$drc_report" || true)
 logged_drc=$(sed -n 's/.*Number of violations = \([0-9]*\)\.*$/\1/p' "$route_log" | tail -n 1)
@@ -123,7 +140,6 @@ summary=$(awk -v drc="$drc_count" -v flow_ws="$flow_setup_ws" -v corners="WC BC"
     print "pnr: " result
   }' "$corner_report")
 
-summary=$(printf '%-28s %d, of which %d flip-flops, and %d macros\n%s' "synthesized cells" \
-  "$synth_cells" "$synth_flops" "$synth_macros" "$summary")
+summary=$(printf '%s\n%s' "$synth_line" "$summary")
 echo "$summary" | tee "$reports/pnr_summary.txt"
 [ "$(echo "$summary" | tail -n 1)" = "pnr: PASS" ]

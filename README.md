@@ -125,6 +125,7 @@ It runs ``make lint elab test coverage formal mutants`` for each of the three bl
 | jet-coverage, jet-formal, jet-mutants | Coverage, proofs and mutants of the jet engine, as for the other blocks |
 | jet-synth | Yosys synthesis of the jet engine at full size for ASAP7, and slow-corner timing (not run in CI) |
 | jet-pnr | The jet engine's reduced build through the layout flow with the same checks as pnr (not run in CI, not yet run) |
+| pnr-synth, vtx-pnr-synth, jet-pnr-synth | The layout flow's synthesis alone of the same reduced build as pnr, vtx-pnr or jet-pnr, with its cell count (not run in CI) |
 | gate | The project's sequential cell models against the platform's, then the routed netlist of ``make pnr`` in one top-level test at the reduced size against the model, and its control outputs through reset from X in Icarus (not run in CI) |
 
 ## Features that work
@@ -221,6 +222,7 @@ Jet and missing-energy engine:
 | Cells with unit boundaries kept, against the plan's budgets | 88,042: fu_jet_cluster 41,396 (27,000), fu_jet_in 15,940 (12,000), fu_jet_seed 12,882 (10,000), 18 x fu_jet_store 6,444 (1,000 with the top), fu_jet_sums 5,540 (6,000), fu_jet_csr 4,518 (4,500), fu_jet_out 1,299 (1,500) | not judged | jet-synth |
 | Worst setup slack at 425 MHz, slow corner, before layout | +386.9 ps | 0 or more | jet-synth |
 | RAM macros | 36 fakeregfile_32x46 | | jet-synth |
+| Cells of the reduced build (REGIONS 6, KEPT 4) in the layout flow's synthesis, macros excluded | 42,441, of which 5,864 flip-flops, and 12 macros. Missed | under 35,000 | jet-pnr-synth |
 | Layout of the reduced build (REGIONS 6, KEPT 4) | not run | every net routed, no violation, no negative slack | jet-pnr |
 | Line and branch coverage of the RTL, exclusions with reasons | 99.84% of 1,256 lines, 99.81% of 530 branch arms, all 74 cover points hit | 90% | jet-coverage |
 | Formal proofs and covers | 12 of 12 pass: bank ownership and kept-count clear unbounded at 2 and 3 regions with the accept spacing they rest on, output framing, merge node order with and without its head register, staging and commit, 4 cover runs | | jet-formal |
@@ -265,7 +267,8 @@ Vertex finder:
 Jet and missing-energy engine:
 
 * The cell target is missed after two attempts. The first full build gave 87,141 cells flattened. The second took an octant table for the cosine and sine, dropped the read hold of the stores' cluster copies and shortened the hold of fu_jet_sums' outputs, and gave 84,061 against 65,000. Flip-flops (10,461) and timing before layout meet their targets. The building blocks that the plan's budget rests on come out larger when synthesized alone here: a cone unit 689 cells against 580, a table port 822 against 600 and a registered 16 x 16 multiply 1,594 against 1,200. fu_jet_cluster, which holds 30 cone units, six multiplies and the table ports, takes 41,396 cells against 27,000, and fu_jet_in, fu_jet_seed and the stores are over their budgets too, as the results list. Each bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library, and the units hold about 3,000 such bits.
-* ``make jet-pnr`` has not run, so the clock target after layout at the reduced size is not measured. The layout needs the machine to itself at the start of a session, and the correlator's layout had it in this one. The reduced build is REGIONS 6, KEPT 4 with one cluster lane, whose synthesis is not yet measured in the layout flow.
+* The reduced build misses its size for the layout. The layout flow's synthesis of REGIONS 6, KEPT 4 gives 42,441 cells against 35,000 (``make jet-pnr-synth``). The same synthesis step run by hand at smaller sizes gave 37,394 cells at REGIONS 3 and 35,522 at REGIONS 2, the smallest legal size, both with KEPT 4 and macros excluded. About 32,000 cells do not scale with REGIONS, among them the cluster lane with its ten cone units and multiplies, fu_jet_sums, fu_jet_csr and fu_jet_out, so no legal size meets the figure with this RTL. The suite run by hand at REGIONS 2, KEPT 4 skipped ten tests that need more regions or kept candidates and failed jet_error_replaced. Its recipe times a close 53 cycles after the one before, which the model discards for spacing, while the scenario expects a frame of that event, so the testbench's watchdog stopped the run. The recipe does not adapt to that size.
+* ``make jet-pnr`` has not run, so the clock target after layout at the reduced size is not measured. The layout needs the machine to itself at the start of a session, and the correlator's and then the vertex finder's layouts had it. At 42,441 cells the reduced build is near the size at which the correlator's layout did not finish detailed routing in 20 GB.
 * Formal proofs cover the store bank ownership and kept-count clear of fu_jet_in with fu_jet_store at 2 and 3 regions, the output framing of fu_jet_out, one merge node of the seed tree and the staging rule of fu_jet_csr. The readers' use of the banks, the stored words, the whole seed tree, fu_jet_cluster, fu_jet_sums, the RAM macro path and the register reads, sticky bits and counters are checked in simulation only.
 * The mutant draw has no per-unit minimum, and every line of fu_jet_store is control logic, so the store's bank map, carry and kept counts have no mutant row. The shared mutant runner copies the live tree for each mutant, so an RTL edit during a run mixes versions.
 * Verilator 5.052 samples ``$past``, ``$stable``, ``$changed``, ``$rose`` and ``$fell`` wrongly for a signal declared inside a generate block, and does the same for such a signal in a plain antecedent of ``|=>``. When several generate blocks of one instance declare a signal of that name, all of them read the past value of the first block, such as g_region[0], so the property fails or passes falsely in every other block. Hierarchical names are not the cause. Module-level signals, checker ports, module-level vectors indexed by the genvar, hierarchical names written out in the property, ``|->``, the consequent of ``|=>``, ``##`` sequences and registered copies compared with ``|->`` are sampled correctly. The bank checker of the jet engine compares registered copies for this reason. All 152 properties that use these operators were examined, in the bound checkers of the three blocks and in the SVA forms of the proofs that their testbenches bind. None uses the faulty form, so none was rewritten. The coverage modules and the unit testbenches use none of these operators. No lint enforces the rule on new properties.
