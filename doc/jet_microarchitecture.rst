@@ -632,3 +632,15 @@ Total, flattened         84,061  10,461     65,000  missed
 ======================== ======= ========== ======= ========================
 
 The worst setup slack of the run with unit boundaries kept is +386.9 ps at the slow corner, from a fu_jet_csr flip-flop through the newest-ID tree of fu_jet_in. The plan's budgets rest on a cone unit of about 580 cells, a 16 x 16 multiply of about 1,200 and a table port of about 600. Synthesized alone here they take 689, 1,594 and 822 (874 for the octant table that returns both values), and the clustering unit holds 30 cone units and six multiplies. Every bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library.
+
+The reduced build of ``syn/jet_reduced.mk`` (REGIONS 6, KEPT 4) is what the layout takes. ``make jet-pnr-synth`` runs the layout flow's synthesis of it alone, which maps without ABC as the flow is set up here. The results are listed below against the size that the layout is meant to take. The two smaller sizes were run by hand with the same configuration and a changed parameter line.
+
+================== ======= ========== ====== ======== ===============
+Build              Cells   Flip-flops Macros Target   Result
+================== ======= ========== ====== ======== ===============
+REGIONS 6, KEPT 4  42,441  5,864      12     35,000   missed
+REGIONS 3, KEPT 4  37,394  4,889      6      35,000   missed
+REGIONS 2, KEPT 4  35,522  4,575      4      35,000   missed
+================== ======= ========== ====== ======== ===============
+
+About 32,000 cells of the reduced build do not scale with REGIONS. Both fu_jet_seed and the one cluster lane hold ten cone units, and fu_jet_sums, fu_jet_csr and fu_jet_out are the same at every size, so no legal size meets the target with this RTL.
