@@ -239,8 +239,8 @@ The tests below cover the register map, the sticky bits, the interrupt and reset
      - STATUS, EVENT_COUNT, DISCARD_COUNT and the LAST registers read in each cycle around their update edges, and IDLE
      - Reads in C + 2 to C + 5 and C + L - 1 to C + L + 2 and three cycles later, DISCARD_COUNT in C + 3 to C + 5 of a discarded close, and ENABLE cleared and set around the idle edge
    * - jet_reset_mid_traffic
-     - A reset at several points of an event loses the events in flight and nothing else
-     - Resets in C - 30, C, C + 2, C + 3, C + 4, C + 60, C + 195, C + 196 and C + 197, each followed by a frame, a word outside a frame and an APB access in the first cycle out of reset
+     - A reset at several points of an event loses the events in flight and nothing else, and the first event after each reset is taken and emitted
+     - Resets in C - 30, C, C + 2, C + 3, C + 4, C + 60, C + 195, C + 196 and C + 197, each followed by a frame and a word outside a frame in R + 2, ENABLE set with the edge ending R + 2 or R + 5, and an event whose headers start in the cycle after
    * - jet_apb_after_reset
      - APB transfers whose access cycle is just before or after a reset ends
      - A read under way across the first release, and reads and writes whose access cycle is R to R + 4 after eight later resets

@@ -42,6 +42,30 @@ def next_event(s, gap=EVENT_INTERVAL):
     return s.next_id, previous + gap
 
 
+def spacing_accepts(s, close):
+    """Whether a close in cycle close is accepted by the spacing rule, after the accepted closes planned so far.
+
+    The first close after a reset is never discarded.
+    """
+    since = max([cycle for cycle, _ in s.resets if cycle <= close], default=0)
+    previous = [planned for planned, _ in s.frames if since <= planned < close]
+    return not previous or close - max(previous) >= EVENT_INTERVAL
+
+
+def declare(s, close, event_id):
+    """An accepted close that the scenario plans outside s.event."""
+    s.emitted += 1
+    s.frames.append((close, event_id))
+
+
+def header_cycle(s, region, first, last):
+    """Cycle of the first header word on a region link in first..last, or None."""
+    for cycle, data, _ in s.beats[region]:
+        if first <= cycle <= last and data >> 63:
+            return cycle
+    return None
+
+
 # -----------------------------------------------------------------------------
 # Plan review cases
 # -----------------------------------------------------------------------------
@@ -246,10 +270,15 @@ def recipe_enable_edges(s):
         # set while frames are open: they are discarded
         _, close = s.event(physics_event(s, limit=10)[0])
         s.write(close + 3, CONTROL, 0)
-        s.write(close + 30, CONTROL, ENABLE)
-        s.event(physics_event(s, limit=10)[0], accepted=False)
+        enable_edge = s.write(close + 30, CONTROL, ENABLE)
+        event_id, open_close = s.event(physics_event(s, limit=10)[0], accepted=False)
+        # the event still closes when every enabled link's header comes after the enable edge
+        headers = [header_cycle(s, region, close + 1, open_close) for region in sorted(s.enabled)]
+        if all(cycle is not None and cycle > enable_edge for cycle in headers) and spacing_accepts(s, open_close):
+            declare(s, open_close, event_id)
         s.event(physics_event(s, limit=10)[0])
-    s.count_emitted = False
+    # no close of this test comes early enough to be discarded for spacing
+    s.expect_discarded = 0
 
 
 def recipe_enable_set_edge(s):
@@ -398,7 +427,7 @@ def reset_window(s, cycle, length):
 
 
 def recipe_reset_mid_traffic(s):
-    """Resets at several points of an event, with a frame and an APB access in the first cycle after each."""
+    """Resets at several points of an event, then frames, an APB access and ENABLE in the first cycles after each."""
     rng = s.rng
     s.configure()
     offsets = [int(offset) for offset in s.case.get("offsets", "-30 0 2 3 4 60 195 196 197").split()]
@@ -408,26 +437,48 @@ def recipe_reset_mid_traffic(s):
         reset_cycle = close + offset
         release = reset_window(s, reset_cycle, rng.randint(1, 6))
         first = release + RELEASE_EDGES
-        # a frame whose header is on the ports in the first cycle after reset, and
-        # candidate words that the links discard until their next header
+        # A frame whose header is on the ports in the first cycle after reset,
+        # and candidate words that the links discard until their next header.
+        # ENABLE is clear after reset and set at the earliest with the edge
+        # ending this cycle, so the enable rule discards these frames.
         for region in rng.sample(range(s.regions), min(3, s.regions)):
             manual_frame(s, region, rng.randrange(65536), sorted_words(s, rng.randint(0, 3)), first)
         for region in range(s.regions):
             if not s.beats[region] or s.beats[region][-1][0] < first:
                 s.put(region, first, local_word(s, 40), rng.getrandbits(1))
                 break
-        # an APB access sampled in the first cycle, or under way across the release
+        # An access sampled in the first cycle or under way across the release
+        # is either the ENABLE write itself or a transfer just ahead of it.
         access = first - (index % 3)
-        if index % 2:
-            s.write(access, IRQ_ENABLE, rng.getrandbits(8))
+        if index % 2 == 0:
+            enable_edge = first
+            s.write(access, CONTROL, ENABLE)
         else:
-            s.read(access, rng.choice(readable(s)))
-        # an access under way completes in R + 3 like one sampled in R + 2
-        s.read(first + TRANSFER, STATUS)
-        s.write(first + 2 * TRANSFER, IRQ_ENABLE, STICKY_ALL)
-        enable = s.write(first + 3 * TRANSFER, CONTROL, ENABLE)
-        s.read(enable + TRANSFER, EVENT_COUNT)
-        s.last_close = enable + 4
+            if index % 4 == 1:
+                s.write(access, IRQ_ENABLE, rng.getrandbits(8))
+            else:
+                s.read(access, rng.choice(readable(s)))
+            enable_edge = s.write(first + TRANSFER, CONTROL, ENABLE)
+        s.write(enable_edge + TRANSFER, IRQ_ENABLE, STICKY_ALL)
+        s.read(enable_edge + 2 * TRANSFER, STATUS)
+        # an event whose headers come from the cycle after the enable edge on
+        # every link that is free by then
+        event_id = s.new_id()
+        post_close = enable_edge + EVENT_INTERVAL
+        words = physics_event(s, limit=10)[0]
+        closer = rng.randrange(s.regions)
+        for region in range(s.regions):
+            start = max([enable_edge + 1] + [cycle + 1 for cycle, _, _ in s.beats[region]])
+            frame = s.frame(event_id, words[region])
+            if len(frame) == 1 and region != closer:
+                s.put(region, start, frame[0][0], 1)
+            else:
+                s.place(region, frame, start, post_close, closing=region == closer, anchored=True)
+        # the first close after a reset is never discarded for spacing
+        declare(s, post_close, event_id)
+        s.read(post_close + LATENCY + 2, EVENT_COUNT)
+        # the next events come after this one's output, before the next reset
+        s.last_close = post_close + LATENCY - 2 * EVENT_INTERVAL + 40
     s.event(physics_event(s, limit=10)[0])
     s.event(physics_event(s, limit=10)[0])
 
@@ -666,12 +717,28 @@ def recipe_status_edges(s):
 # -----------------------------------------------------------------------------
 # Random traffic
 # -----------------------------------------------------------------------------
+def mix_closer(s, words, extra):
+    """The region whose last word closes the event, drawn as s.event draws it.
+
+    A closer with a whole frame of the event's ID ahead of its own could
+    close the event early, so a closer with extra words gives way to the
+    next region without.
+    """
+    sending = [region for region in range(s.regions) if words[region] is not None]
+    closer = s.rng.choice(sending)
+    others = [region for region in sending if region not in extra]
+    if closer in extra and others:
+        closer = min(others, key=lambda region: (region - closer) % s.regions)
+    return {closer}
+
+
 def recipe_random_mix(s):
     """Random traffic with input errors, missing frames, short gaps, commits and register reads."""
     rng = s.rng
     s.configure(distinct_config(s))
     error_rate = s.parameter("error_percent", 20) / 100
     commit_rate = s.parameter("commit_percent", 15) / 100
+    discarded = 0
     for index in range(s.parameter("events", 60)):
         words, flags = physics_event(s, limit=rng.choice((8, 16, CAPACITY)))
         extra = {}
@@ -702,21 +769,27 @@ def recipe_random_mix(s):
                 del words[region][:len(extra[region]) + 2]
         draw = rng.random()
         if draw < 0.05 and index > 0:
+            # a short gap is discarded for spacing unless no close was accepted in the last 63 cycles
             gap = rng.randint(max(len(words_list or []) for words_list in words) + 16, 62)
-            s.event(words, extra=extra, counts=counts, flags=flags, gap=gap, accepted=False)
+            closing = mix_closer(s, words, extra)
+            accepted = spacing_accepts(s, next_event(s, gap)[1])
+            s.event(words, extra=extra, counts=counts, flags=flags, gap=gap, closing=closing, accepted=accepted)
+            discarded += int(not accepted)
             continue
         if draw < 0.08:
-            words[rng.randrange(s.regions)] = None
-            s.event(words, extra=extra, counts=counts, flags=flags, accepted=False)
+            # the missing frame is never one with words placed ahead of it
+            missing = rng.randrange(s.regions)
+            words[missing if missing not in extra else (missing + 1) % s.regions] = None
+            s.event(words, extra=extra, counts=counts, flags=flags, closing=mix_closer(s, words, extra), accepted=False)
             continue
         gap = EVENT_INTERVAL if draw < 0.7 else rng.randint(64, 110)
-        _, close = s.event(words, extra=extra, counts=counts, flags=flags, gap=gap)
+        _, close = s.event(words, extra=extra, counts=counts, flags=flags, gap=gap, closing=mix_closer(s, words, extra))
         if rng.random() < commit_rate:
             fields = dict(rng.sample(sorted(distinct_config(s).items()), rng.randint(1, 3)))
             stage(s, close + rng.randint(4, 20), fields)
         elif rng.random() < 0.3:
             s.read_free(close + rng.randint(4, 40), rng.choice(readable(s)))
-    s.count_emitted = False
+    s.expect_discarded = discarded
 
 
 RECIPES = {
