@@ -272,7 +272,7 @@ Jet and missing-energy engine:
 * Formal proofs cover the store bank ownership and kept-count clear of fu_jet_in with fu_jet_store at 2 and 3 regions, the output framing of fu_jet_out, one merge node of the seed tree and the staging rule of fu_jet_csr. The readers' use of the banks, the stored words, the whole seed tree, fu_jet_cluster, fu_jet_sums, the RAM macro path and the register reads, sticky bits and counters are checked in simulation only.
 * The mutant draw has no per-unit minimum, and every line of fu_jet_store is control logic, so the store's bank map, carry and kept counts have no mutant row. The shared mutant runner copies the live tree for each mutant, so an RTL edit during a run mixes versions.
 * Verilator 5.052 samples ``$past``, ``$stable``, ``$changed``, ``$rose`` and ``$fell`` wrongly for a signal declared inside a generate block, and does the same for such a signal in a plain antecedent of ``|=>``. When several generate blocks of one instance declare a signal of that name, all of them read the past value of the first block, such as g_region[0], so the property fails or passes falsely in every other block. Hierarchical names are not the cause. Module-level signals, checker ports, module-level vectors indexed by the genvar, hierarchical names written out in the property, ``|->``, the consequent of ``|=>``, ``##`` sequences and registered copies compared with ``|->`` are sampled correctly. The bank checker of the jet engine compares registered copies for this reason. All 152 properties that use these operators were examined, in the bound checkers of the three blocks and in the SVA forms of the proofs that their testbenches bind. None uses the faulty form, so none was rewritten. The coverage modules and the unit testbenches use none of these operators. No lint enforces the rule on new properties.
-* A frame whose header is on the ports in the first cycle after reset is always discarded, because ENABLE is clear after reset and the earliest write that sets it takes effect with the edge ending R + 2, which discards every frame whose header came in that cycle or before. jet_reset_mid_traffic therefore shows only that such a frame is taken without a flag, and checks the first event after each reset from a header in the cycle after the ENABLE edge.
+* A frame whose header is on the ports in the first cycle after reset is always discarded, because ENABLE is clear after reset and the earliest write that sets it takes effect with the edge ending R + 2, which discards every frame whose header came in that cycle or before. jet_reset_mid_traffic therefore checks such a frame only for the flags it raises, and checks the first event after each reset with headers from the cycle after the ENABLE edge.
 * Coverage leaves one branch arm of fu_jet_seed_node uncovered, a registered node popped while an input has no head, which appears unreachable inside the seed tree but is not proved so. Idle cluster lanes look up the cosine table with stale store data, which is never summed but counts towards the table's coverage.
 * The suite runs at the full size and at REGIONS 6, KEPT 4 only. Other legal sizes are linted and elaborated by ``make jet-lint`` and ``make jet-elab`` at those two sizes only, and some were simulated by the unit designers outside CI. At four legal sizes (REGIONS 13 with KEPT 7, 19 with KEPT 5 or 7, 20 with KEPT 7) one region can be read by two cluster lanes in different cycles.
 * fu_jet_sums stores about 1,100 bits of jet arrays and CORDIC datapath without reset, each written in every event before it is read.
