@@ -7,6 +7,12 @@
 
 #include "fu_jet_regs.h"
 
+/* W address data strobes [ERR], R address expected and R address ERR, one
+ * transfer per line, each sampled three cycles after the one before. */
+#define REGS(name) FU_JET_##name
+#define REGS_PREFIX "FU_JET_"
+#include "../model/fu_regs_scenario.h"
+
 /* Sizes of the fu_jet_top build under test, the product defaults unless
  * given on the compiler command line */
 #ifndef REGIONS
@@ -16,26 +22,8 @@
 #define KEPT FU_JET_KEPT_DEFAULT
 #endif
 
-#define FIELD(name) {#name, name##_SHIFT, name##_WIDTH, name##_MASK}
-
-struct field {
-  const char *name;
-  unsigned    shift;
-  unsigned    width;
-  unsigned    mask;
-};
-
 /* Staging registers with a value rule */
-enum rule { RULE_NONE, RULE_CONE_R2, RULE_PHI_OFFSET };
-
-struct reg {
-  const char         *name;
-  unsigned            offset;
-  unsigned            reset;
-  const struct field *fields;
-  unsigned            count;
-  enum rule           rule;
-};
+enum rule { RULE_CONE_R2 = RULE_NONE + 1, RULE_PHI_OFFSET };
 
 static const struct field type_mask_fields[] = {FIELD(FU_JET_TYPE_MASK_VALUE)};
 static const struct field candidate_pt_min_fields[] = {FIELD(FU_JET_CANDIDATE_PT_MIN_VALUE)};
@@ -58,8 +46,6 @@ static const struct field last_event_fields[] = {FIELD(FU_JET_LAST_EVENT_ID), FI
 static const struct field last_met_fields[] = {FIELD(FU_JET_LAST_MET_MET), FIELD(FU_JET_LAST_MET_ANGLE)};
 static const struct field last_ht_fields[] = {FIELD(FU_JET_LAST_HT_HT)};
 
-#define REG(name, reset, fields, rule) {#name, name, reset, fields, sizeof(fields) / sizeof(fields[0]), rule}
-
 static const struct reg staging_regs[] = {
     REG(FU_JET_TYPE_MASK, FU_JET_TYPE_MASK_RESET, type_mask_fields, RULE_NONE),
     REG(FU_JET_CANDIDATE_PT_MIN, FU_JET_CANDIDATE_PT_MIN_RESET, candidate_pt_min_fields, RULE_NONE),
@@ -80,62 +66,7 @@ static const struct reg other_regs[] = {
     REG(FU_JET_LAST_HT, 0u, last_ht_fields, RULE_NONE),
 };
 
-#define COUNT(array) (sizeof(array) / sizeof(array[0]))
-
 static struct reg region_regs[REGIONS];
-static unsigned   failures;
-
-/* -----------------------------------------------------------------------------
- * Scenario lines
- * ----------------------------------------------------------------------------- */
-/* W address data strobes [ERR], R address expected and R address ERR, one
- * transfer per line, each sampled three cycles after the one before. */
-static void write_reg(unsigned address, unsigned data, unsigned strobes) {
-  printf("W %04x %08x %x\n", address, data, strobes);
-}
-
-static void write_error(unsigned address, unsigned data, unsigned strobes) {
-  printf("W %04x %08x %x ERR\n", address, data, strobes);
-}
-
-static void read_check(unsigned address, unsigned expected) { printf("R %04x %08x\n", address, expected); }
-
-static void read_error(unsigned address) { printf("R %04x ERR\n", address); }
-
-static void require(int condition, const char *what) {
-  if (!condition) {
-    fprintf(stderr, "regs_header: %s\n", what);
-    failures++;
-  }
-}
-
-static unsigned all_fields(const struct reg *reg) {
-  unsigned mask = 0;
-  for (unsigned index = 0; index < reg->count; index++) mask |= reg->fields[index].mask;
-  return mask;
-}
-
-static unsigned byte_mask(unsigned strobes) {
-  unsigned mask = 0;
-  for (unsigned byte = 0; byte < 4; byte++) {
-    if (strobes >> byte & 1u) mask |= 0xFFu << (8 * byte);
-  }
-  return mask;
-}
-
-/* Masks match their shift and width, and fields of one register never overlap. */
-static void check_fields(const struct reg *reg) {
-  unsigned seen = 0;
-  for (unsigned index = 0; index < reg->count; index++) {
-    const struct field *field = &reg->fields[index];
-    require(field->width >= 1 && field->shift + field->width <= 32, field->name);
-    require(field->mask == FU_JET_FIELD_MASK(field->shift, field->width), field->name);
-    require((seen & field->mask) == 0, field->name);
-    seen |= field->mask;
-  }
-  require((reg->offset & 3u) == 0, reg->name);
-  require((reg->reset & ~all_fields(reg)) == 0, reg->name);
-}
 
 static void build_region_regs(void) {
   for (unsigned region = 0; region < REGIONS; region++) {
@@ -373,40 +304,6 @@ static void check_unmapped(void) {
   }
   read_check(FU_JET_SEED_PT_MIN, FU_JET_SEED_PT_MIN_RESET);
   read_check(FU_JET_REGION_OFFSET(0), FU_JET_REGION_OFFSET_RESET);
-}
-
-/* -----------------------------------------------------------------------------
- * Interrupt enables and STICKY
- * ----------------------------------------------------------------------------- */
-static void sweep_irq_enable(void) {
-  unsigned held = 0;
-  unsigned bits = 0;
-
-  for (unsigned error = 0; error < FU_JET_ERROR_COUNT; error++) {
-    bits |= FU_JET_ERROR_BIT(error);
-    write_reg(FU_JET_IRQ_ENABLE, FU_JET_ERROR_BIT(error), 0xF);
-    read_check(FU_JET_IRQ_ENABLE, FU_JET_ERROR_BIT(error));
-  }
-  require(bits == FU_JET_IRQ_ENABLE_MASK, "FU_JET_IRQ_ENABLE_MASK");
-  require(bits == FU_JET_STICKY_MASK, "FU_JET_STICKY_MASK");
-  write_reg(FU_JET_IRQ_ENABLE, 0xFFFFFFFFu, 0xF);
-  read_check(FU_JET_IRQ_ENABLE, FU_JET_IRQ_ENABLE_MASK);
-  write_reg(FU_JET_IRQ_ENABLE, 0, 0xF);
-  for (unsigned strobes = 8; strobes != 0; strobes >>= 1) {
-    write_reg(FU_JET_IRQ_ENABLE, 0xFFFFFFFFu, strobes);
-    held |= byte_mask(strobes) & FU_JET_IRQ_ENABLE_MASK;
-    read_check(FU_JET_IRQ_ENABLE, held);
-  }
-  write_reg(FU_JET_IRQ_ENABLE, 0, 0xE);
-  read_check(FU_JET_IRQ_ENABLE, held);
-  write_reg(FU_JET_IRQ_ENABLE, 0, 0x0);
-  read_check(FU_JET_IRQ_ENABLE, held);
-  write_reg(FU_JET_IRQ_ENABLE, 0, 0x1);
-  read_check(FU_JET_IRQ_ENABLE, 0);
-
-  /* Nothing is set without events, and a W1C write sets nothing. */
-  write_reg(FU_JET_STICKY, 0xFFFFFFFFu, 0xF);
-  read_check(FU_JET_STICKY, 0);
 }
 
 /* -----------------------------------------------------------------------------

@@ -7,27 +7,16 @@
 
 #include "fu_vtx_regs.h"
 
+/* W address data strobes [ERR], R address expected, R address ERR and
+ * EVENTS id bin0 pt0 bin1 pt1, one transfer or event block per line. */
+#define REGS(name) FU_VTX_##name
+#define REGS_PREFIX "FU_VTX_"
+#include "../model/fu_regs_scenario.h"
+
 /* Product defaults of the fu_vtx_top parameters */
 #define TRACK_LINKS  18u
 #define LINK_TRACKS  48u
 #define OUTPUT_LINKS 3u
-
-#define FIELD(name) {#name, name##_SHIFT, name##_WIDTH, name##_MASK}
-
-struct field {
-  const char *name;
-  unsigned    shift;
-  unsigned    width;
-  unsigned    mask;
-};
-
-struct reg {
-  const char         *name;
-  unsigned            offset;
-  unsigned            reset;
-  const struct field *fields;
-  unsigned            count;
-};
 
 static const struct field track_select_fields[] = {FIELD(FU_VTX_TRACK_SELECT_QUALITY_MIN),
                                                    FIELD(FU_VTX_TRACK_SELECT_PT_MIN)};
@@ -50,82 +39,25 @@ static const struct field vertex_fields[] = {FIELD(FU_VTX_VERTEX_Z0_0), FIELD(FU
                                              FIELD(FU_VTX_VERTEX_Z0_1), FIELD(FU_VTX_VERTEX_VALID1)};
 static const struct field sum_fields[] = {FIELD(FU_VTX_SUM)};
 
-#define REG(name, reset, fields) {#name, name, reset, fields, sizeof(fields) / sizeof(fields[0])}
-
 static const struct reg staging_regs[] = {
-    REG(FU_VTX_TRACK_SELECT, 0u, track_select_fields),
-    REG(FU_VTX_PT_CAP, FU_VTX_PT_CAP_RESET, pt_cap_fields),
-    REG(FU_VTX_VERTEX_MIN_SUM, FU_VTX_VERTEX_MIN_SUM_RESET, min_sum_fields),
-    REG(FU_VTX_OUTPUT_MODE, 0u, output_mode_fields),
+    REG(FU_VTX_TRACK_SELECT, 0u, track_select_fields, RULE_NONE),
+    REG(FU_VTX_PT_CAP, FU_VTX_PT_CAP_RESET, pt_cap_fields, RULE_NONE),
+    REG(FU_VTX_VERTEX_MIN_SUM, FU_VTX_VERTEX_MIN_SUM_RESET, min_sum_fields, RULE_NONE),
+    REG(FU_VTX_OUTPUT_MODE, 0u, output_mode_fields, RULE_NONE),
 };
 
-static const struct reg window_reg = REG(FU_VTX_WINDOW, FU_VTX_WINDOW_RESET, window_fields);
+/* WINDOW has a value rule of its own, swept apart from the others */
+static const struct reg window_reg = REG(FU_VTX_WINDOW, FU_VTX_WINDOW_RESET, window_fields, RULE_NONE);
 
 static const struct reg other_regs[] = {
-    REG(FU_VTX_CONTROL, 0u, control_fields),
-    REG(FU_VTX_STATUS, FU_VTX_STATUS_RESET, status_fields),
-    REG(FU_VTX_CONFIG_ID, 0u, config_id_fields),
-    REG(FU_VTX_LAST_EVENT, 0u, last_event_fields),
-    REG(FU_VTX_LAST_VERTEX, 0u, vertex_fields),
-    REG(FU_VTX_LAST_SUM0, 0u, sum_fields),
-    REG(FU_VTX_LAST_SUM1, 0u, sum_fields),
+    REG(FU_VTX_CONTROL, 0u, control_fields, RULE_NONE),
+    REG(FU_VTX_STATUS, FU_VTX_STATUS_RESET, status_fields, RULE_NONE),
+    REG(FU_VTX_CONFIG_ID, 0u, config_id_fields, RULE_NONE),
+    REG(FU_VTX_LAST_EVENT, 0u, last_event_fields, RULE_NONE),
+    REG(FU_VTX_LAST_VERTEX, 0u, vertex_fields, RULE_NONE),
+    REG(FU_VTX_LAST_SUM0, 0u, sum_fields, RULE_NONE),
+    REG(FU_VTX_LAST_SUM1, 0u, sum_fields, RULE_NONE),
 };
-
-#define COUNT(array) (sizeof(array) / sizeof(array[0]))
-
-static unsigned failures;
-
-/* -----------------------------------------------------------------------------
- * Scenario lines
- * ----------------------------------------------------------------------------- */
-/* W address data strobes [ERR], R address expected, R address ERR and
- * EVENTS id bin0 pt0 bin1 pt1, one transfer or event block per line. */
-static void write_reg(unsigned address, unsigned data, unsigned strobes) {
-  printf("W %04x %08x %x\n", address, data, strobes);
-}
-
-static void write_error(unsigned address, unsigned data, unsigned strobes) {
-  printf("W %04x %08x %x ERR\n", address, data, strobes);
-}
-
-static void read_check(unsigned address, unsigned expected) { printf("R %04x %08x\n", address, expected); }
-
-static void read_error(unsigned address) { printf("R %04x ERR\n", address); }
-
-static void require(int condition, const char *what) {
-  if (!condition) {
-    fprintf(stderr, "regs_header: %s\n", what);
-    failures++;
-  }
-}
-
-static unsigned all_fields(const struct reg *reg) {
-  unsigned mask = 0;
-  for (unsigned index = 0; index < reg->count; index++) mask |= reg->fields[index].mask;
-  return mask;
-}
-
-static unsigned byte_mask(unsigned strobes) {
-  unsigned mask = 0;
-  for (unsigned byte = 0; byte < 4; byte++) {
-    if (strobes >> byte & 1u) mask |= 0xFFu << (8 * byte);
-  }
-  return mask;
-}
-
-/* Masks match their shift and width, and fields of one register never overlap. */
-static void check_fields(const struct reg *reg) {
-  unsigned seen = 0;
-  for (unsigned index = 0; index < reg->count; index++) {
-    const struct field *field = &reg->fields[index];
-    require(field->width >= 1 && field->shift + field->width <= 32, field->name);
-    require(field->mask == FU_VTX_FIELD_MASK(field->shift, field->width), field->name);
-    require((seen & field->mask) == 0, field->name);
-    seen |= field->mask;
-  }
-  require((reg->offset & 3u) == 0, reg->name);
-  require((reg->reset & ~all_fields(reg)) == 0, reg->name);
-}
 
 /* -----------------------------------------------------------------------------
  * Staging registers
@@ -274,38 +206,8 @@ static void check_unmapped(void) {
 }
 
 /* -----------------------------------------------------------------------------
- * Interrupt enables and STICKY
+ * STICKY
  * ----------------------------------------------------------------------------- */
-static void sweep_irq_enable(void) {
-  unsigned held = 0;
-  unsigned bits = 0;
-
-  for (unsigned error = 0; error < FU_VTX_ERROR_COUNT; error++) {
-    bits |= FU_VTX_ERROR_BIT(error);
-    write_reg(FU_VTX_IRQ_ENABLE, FU_VTX_ERROR_BIT(error), 0xF);
-    read_check(FU_VTX_IRQ_ENABLE, FU_VTX_ERROR_BIT(error));
-  }
-  require(bits == FU_VTX_IRQ_ENABLE_MASK, "FU_VTX_IRQ_ENABLE_MASK");
-  require(bits == FU_VTX_STICKY_MASK, "FU_VTX_STICKY_MASK");
-  write_reg(FU_VTX_IRQ_ENABLE, 0xFFFFFFFFu, 0xF);
-  read_check(FU_VTX_IRQ_ENABLE, FU_VTX_IRQ_ENABLE_MASK);
-  write_reg(FU_VTX_IRQ_ENABLE, 0, 0xF);
-  for (unsigned strobes = 8; strobes != 0; strobes >>= 1) {
-    write_reg(FU_VTX_IRQ_ENABLE, 0xFFFFFFFFu, strobes);
-    held |= byte_mask(strobes) & FU_VTX_IRQ_ENABLE_MASK;
-    read_check(FU_VTX_IRQ_ENABLE, held);
-  }
-  write_reg(FU_VTX_IRQ_ENABLE, 0, 0xE);
-  read_check(FU_VTX_IRQ_ENABLE, held);
-  write_reg(FU_VTX_IRQ_ENABLE, 0, 0x0);
-  read_check(FU_VTX_IRQ_ENABLE, held);
-  write_reg(FU_VTX_IRQ_ENABLE, 0, 0x1);
-  read_check(FU_VTX_IRQ_ENABLE, 0);
-
-  write_reg(FU_VTX_STICKY, 0xFFFFFFFFu, 0xF);
-  read_check(FU_VTX_STICKY, 0);
-}
-
 /* Each bit cleared alone by a one, after writes that must clear nothing. */
 static void clear_sticky(void) {
   unsigned held = FU_VTX_STICKY_MASK;

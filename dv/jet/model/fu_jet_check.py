@@ -4,7 +4,6 @@
 # Compares a jet engine simulation log with the model
 # =============================================================================
 
-import argparse
 import os
 import sys
 
@@ -12,77 +11,39 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 sys.path.insert(1, os.path.join(HERE, "..", "..", "model"))
 
-from fu_log_check import (BIT, HEX16, LogChecker, LogReader, check, event_result,  # noqa: E402
-                          parse_apb, parse_bit, parse_common, replay_lines)
+import fu_block_check  # noqa: E402
+from fu_block_check import BlockChecker, BlockLogReader  # noqa: E402
+from fu_log_check import BIT, HEX16, replay_lines  # noqa: E402
 from fu_jet_model import FLAG_NAMES, LATENCY, JetModel, Sizes, register_name, signed  # noqa: E402
 
 SIZE_KEYS = {"REGIONS": "regions", "KEPT": "kept"}
-
-GLOBAL_REPORT_LIMIT = 60
 
 
 # -----------------------------------------------------------------------------
 # Log parsing
 # -----------------------------------------------------------------------------
 
-class Cycle:
+class JetLogReader(BlockLogReader):
     def __init__(self):
-        self.reset = None
-        self.words = {}
-        self.outputs = {}
-        self.apb = None
-        self.irq = None
-
-
-class JetLogReader(LogReader):
-    word_kinds = ("IN", "OUT")
-
-    def __init__(self):
-        LogReader.__init__(self)
-        self.reset_at_zero = False
+        BlockLogReader.__init__(self)
         self.config_seen = False
 
+    def parse_out(self, fields):
+        # The result link is link 0, written with or without its number
+        if len(fields) == 3 and fields[0] == "0":
+            fields = fields[1:]
+        if len(fields) != 2 or not HEX16.match(fields[0]) or fields[1] not in BIT:
+            return None
+        return 0, int(fields[0], 16), int(fields[1])
+
     def parse_fields(self, kind, fields):
-        if kind in ("RESET", "IRQ"):
-            return parse_bit(fields)
-        if kind == "IN":
-            if len(fields) != 3 or not fields[0].isdigit() or not HEX16.match(fields[1]) or fields[2] not in BIT:
-                return None
-            return int(fields[0]), int(fields[1], 16), int(fields[2])
-        if kind == "OUT":
-            # The result link is link 0, written with or without its number
-            if len(fields) == 3 and fields[0] == "0":
-                fields = fields[1:]
-            if len(fields) != 2 or not HEX16.match(fields[0]) or fields[1] not in BIT:
-                return None
-            return 0, int(fields[0], 16), int(fields[1])
-        if kind == "APB":
-            return parse_apb(fields, setup=True)
-        value = parse_common(kind, fields)
+        value = BlockLogReader.parse_fields(self, kind, fields)
         if kind == "CONFIG" and value is not None:
             self.config_seen = True
         return value
 
-    def new_cycle(self):
-        return Cycle()
-
-    def store_word(self, entry, kind, value, cycle):
-        link, tdata, tlast = value
-        table = entry.words if kind == "IN" else entry.outputs
-        problem = None
-        if link in table:
-            problem = "second %s word of link %d in cycle %d" % (kind, link, cycle)
-        table[link] = (tdata, tlast)
-        return problem
-
-    def note_line(self, number, cycle, kind):
-        if kind == "RESET" and cycle == 0:
-            self.reset_at_zero = True
-
     def finish(self):
-        LogReader.finish(self)
-        if not self.reset_at_zero:
-            self.errors.append("no RESET line at cycle 0")
+        BlockLogReader.finish(self)
         if not self.config_seen:
             self.errors.append("no CONFIG line")
         else:
@@ -98,8 +59,7 @@ class JetLogReader(LogReader):
 # -----------------------------------------------------------------------------
 
 def flag_text(flags):
-    names = [FLAG_NAMES[bit] for bit in range(len(FLAG_NAMES)) if (flags >> bit) & 1]
-    return "|".join(names) if names else "none"
+    return fu_block_check.flag_text(FLAG_NAMES, flags)
 
 
 def word_text(word, index):
@@ -114,22 +74,28 @@ def word_text(word, index):
         word & 0xFFFF, signed(word >> 16, 12), (word >> 28) & 0x7FF, (word >> 39) & 0xFF, (word >> 47) & 0xF)
 
 
-class Checker(LogChecker):
-    def __init__(self, cycles, config):
-        sizes = Sizes()
-        config = {key: value for key, value in config.items() if key not in SIZE_KEYS or value.isdigit()}
-        LogChecker.__init__(self, sizes, SIZE_KEYS, config)
-        self.model = JetModel(self.sizes)
-        self.cycles = cycles
-        self.apb_checked = 0
-        self.words_checked = 0
-        self.reset = 0
-        self.irq = None
-        self.irq_failed = False
-        self.next_cycle = 0
+class Checker(BlockChecker):
+    apb_taken = "sampled"
 
-    def compare_output(self, cycle, seen, expected):
-        got = seen.get(0)
+    def __init__(self, cycles, config):
+        config = {key: value for key, value in config.items() if key not in SIZE_KEYS or value.isdigit()}
+        BlockChecker.__init__(self, cycles, config, Sizes(), SIZE_KEYS)
+        self.model = JetModel(self.sizes)
+
+    @staticmethod
+    def register_name(address):
+        return register_name(address)
+
+    def check_inputs(self, cycle, entry):
+        for link in entry.words:
+            if link >= self.sizes.regions:
+                self.fail(None, "cycle %d: word on region link %d beyond REGIONS" % (cycle, link))
+
+    def compare_outputs(self, cycle, entry, expected):
+        # The region drivers present a word only while region_tready is high
+        if entry.words and not self.model.active_logic(cycle):
+            self.fail(None, "cycle %d: region word taken while region_tready must be low (reset)" % cycle)
+        got = entry.outputs.get(0)
         if expected is None and got is None:
             return
         if expected is None:
@@ -146,102 +112,8 @@ class Checker(LogChecker):
             self.fail(record, "cycle %d: seen %016x tlast %d (%s), expected %016x tlast %d (%s)"
                       % (cycle, got[0], got[1], word_text(got[0], index), data, last, word_text(data, index)))
 
-    def check_apb(self, cycle, seen, expect, active_release):
-        write, address, data, strobes, error, setup = seen
-        name = "%s %s" % ("write" if write else "read", register_name(address))
-        completion = cycle + 1
-        if expect is None:
-            self.fail(None, "apb cycle %d: %s sampled while the logic is in reset" % (completion, name))
-            return
-        self.apb_checked += 1
-        if active_release is not None and setup >= active_release and completion != setup + 2:
-            self.fail(None, "apb cycle %d: %s set up in cycle %d took %d wait states, expected 1"
-                      % (completion, name, setup, completion - setup - 1))
-        if error != expect.error:
-            self.fail(None, "apb cycle %d: %s data %08x strobes %x pslverr %d, expected %d%s"
-                      % (completion, name, data, strobes, error, expect.error,
-                         " (%s)" % expect.note if expect.note else ""))
-            return
-        if write:
-            return
-        expected = 0 if expect.error else expect.data
-        if data != expected:
-            self.fail(None, "apb cycle %d: %s returned %08x, expected %08x" % (completion, name, data, expected))
-
-    def check_cycle(self, cycle, entry):
-        model = self.model
-        if entry.reset is not None:
-            self.reset = entry.reset
-        if entry.irq is not None:
-            self.irq = entry.irq
-        apb = None
-        if entry.apb is not None:
-            write, address, data, strobes, _, _ = entry.apb
-            apb = (write, address, data, strobes)
-        for link in entry.words:
-            if link >= self.sizes.regions:
-                self.fail(None, "cycle %d: word on region link %d beyond REGIONS" % (cycle, link))
-        output, expected_irq, expect = model.step(cycle, self.reset, entry.words, apb)
-        if cycle == 0:
-            return
-        # The region drivers present a word only while region_tready is high
-        if entry.words and not model.active_logic(cycle):
-            self.fail(None, "cycle %d: region word taken while region_tready must be low (reset)" % cycle)
-        self.compare_output(cycle, entry.outputs, output)
-        if self.irq is None:
-            self.fail(None, "no IRQ line at cycle 1")
-            self.irq = expected_irq
-        if self.irq != expected_irq:
-            if not self.irq_failed:
-                self.fail(None, "irq cycle %d: seen %d, expected %d" % (cycle, self.irq, expected_irq))
-            self.irq_failed = True
-        else:
-            self.irq_failed = False
-        if entry.apb is not None:
-            self.check_apb(cycle, entry.apb, expect, model.release)
-
-    def run_until(self, last):
-        """Replays every cycle up to last that is not replayed yet, and forgets them.
-
-        A transfer is logged in the cycle it completes and replayed in its first
-        access cycle, the one before, so cycle last + 1 must be read whole.
-        """
-        while self.next_cycle <= last:
-            entry = self.cycles.pop(self.next_cycle, None) or Cycle()
-            completing = self.cycles.get(self.next_cycle + 1)
-            if completing is not None and completing.apb is not None:
-                if entry.apb is not None:
-                    self.fail(None, "apb cycle %d: transfer completes one cycle after another transfer"
-                              % (self.next_cycle + 1))
-                else:
-                    entry.apb = completing.apb
-                completing.apb = None
-            self.check_cycle(self.next_cycle, entry)
-            self.next_cycle += 1
-
-    def event_lines(self):
-        lines = []
-        passed = failed = emitted = 0
-        for record in self.model.events:
-            problems = list(self.failures.get(id(record), []))
-            if record.fate == "emitted":
-                emitted += 1
-                result = "emitted jets %d flags %s" % (len(record.result.jets), flag_text(record.flags))
-            elif record.fate == "discarded":
-                result = "discarded for spacing"
-            elif record.fate == "reset":
-                result = "lost in reset"
-            else:
-                result = "still in flight at END"
-                problems.append("event did not complete before END")
-            if event_result(lines, "event %04x C=%d" % (record.event_id, record.close), result, problems):
-                passed += 1
-            else:
-                failed += 1
-        return lines, passed, failed, emitted
-
-    def summary_lines(self):
-        return ["check: %d output words, %d APB transfers compared" % (self.words_checked, self.apb_checked)]
+    def emitted_text(self, record):
+        return "emitted jets %d flags %s" % (len(record.result.jets), flag_text(record.flags))
 
 
 def check_lines(handle):
@@ -253,28 +125,7 @@ def check_lines(handle):
 # -----------------------------------------------------------------------------
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Check a jet engine simulation log against the model")
-    parser.add_argument("log", help="simulation log, or - to read it from standard input")
-    parser.add_argument("--expect-emitted", type=int, default=None,
-                        help="number of emitted events the scenario intends")
-    parser.add_argument("--expect-discarded", type=int, default=None,
-                        help="number of closes discarded for spacing the scenario intends")
-    parser.add_argument("--report", default=None)
-    args = parser.parse_args(argv)
-
-    def closing_checks(checker, emitted):
-        problems = []
-        discarded = sum(1 for record in checker.model.events if record.fate == "discarded")
-        if args.expect_emitted is not None and emitted != args.expect_emitted:
-            problems.append("scenario intends %d emitted events, the model emitted %d" % (args.expect_emitted, emitted))
-        if args.expect_discarded is not None and discarded != args.expect_discarded:
-            problems.append("scenario intends %d discarded closes, the model discarded %d"
-                            % (args.expect_discarded, discarded))
-        if emitted == 0 and checker.apb_checked == 0:
-            problems.append("nothing was compared")
-        return problems
-
-    return check(args.log, args.report, check_lines, closing_checks, GLOBAL_REPORT_LIMIT)
+    return fu_block_check.main("Check a jet engine simulation log against the model", check_lines, argv)
 
 
 if __name__ == "__main__":

@@ -4,18 +4,25 @@
 # =============================================================================
 
 import math
+import os
+import sys
 from dataclasses import dataclass, field
+
+sys.path.append(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+# Shared rules, also exported under the block model's name
+from fu_block_model import (ACCEPT_OFFSET, CLOSE_TAKE_OFFSET, CONFIG_ID, CONTROL,  # noqa: E402,F401
+                            CONTROL_COMMIT, CONTROL_ENABLE, DISCARD_COUNT, EVENT_COUNT, EVENT_SPACING,
+                            FLAG_CAPACITY, FLAG_DISCARD, FLAG_FRAMING, FLAG_RANGE, IRQ_ENABLE, LAST_EVENT,
+                            RESET_RELEASE_EDGES, STATUS, STICKY, ApbExpect, BlockModel, id_older,
+                            newest_pending_id, signed, strobe_mask)
 
 # -----------------------------------------------------------------------------
 # Constants
 # -----------------------------------------------------------------------------
 
-LATENCY             = 196
-EVENT_SPACING       = 63
-CLOSE_TAKE_OFFSET   = 2
-ACCEPT_OFFSET       = 3
-STORE_OFFSET        = 3
-RESET_RELEASE_EDGES = 2
+LATENCY      = 196
+STORE_OFFSET = 3
 
 JETS             = 10
 SEED_EXAMINE     = 48
@@ -43,10 +50,6 @@ CORDIC_GAIN      = 39797
 CORDIC_SHIFT     = 20
 ANGLE_FRACTION   = 6
 
-FLAG_CAPACITY    = 0
-FLAG_RANGE       = 1
-FLAG_FRAMING     = 2
-FLAG_DISCARD     = 3
 FLAG_ORDER       = 4
 FLAG_REGION_FLAG = 5
 FLAG_SEED_LIMIT  = 6
@@ -60,14 +63,6 @@ FLAG_NAMES = ("CAPACITY", "RANGE", "FRAMING", "DISCARD", "ORDER", "REGION_FLAG",
 # Register map
 # -----------------------------------------------------------------------------
 
-CONTROL          = 0x000
-STATUS           = 0x004
-STICKY           = 0x008
-IRQ_ENABLE       = 0x00C
-EVENT_COUNT      = 0x010
-DISCARD_COUNT    = 0x014
-CONFIG_ID        = 0x018
-LAST_EVENT       = 0x020
 LAST_MET         = 0x024
 LAST_HT          = 0x028
 TYPE_MASK        = 0x040
@@ -80,9 +75,6 @@ REGION_ENABLE    = 0x058
 REGION_FLAG_MASK = 0x05C
 REGION_OFFSET    = 0x080
 ACTIVE_OFFSET    = 0x100
-
-CONTROL_ENABLE = 0x1
-CONTROL_COMMIT = 0x2
 
 FIELD_RESET = {
     TYPE_MASK:        0x1F,
@@ -127,14 +119,6 @@ def register_name(address):
         if base <= address < base + 0x80 and address % 4 == 0:
             return "%s[%d]" % (name, (address - base) // 4)
     return "%04x" % address
-
-
-def strobe_mask(strobes):
-    mask = 0
-    for byte in range(4):
-        if (strobes >> byte) & 1:
-            mask |= 0xFF << (8 * byte)
-    return mask
 
 
 # -----------------------------------------------------------------------------
@@ -223,37 +207,6 @@ class EventParameters:
 # -----------------------------------------------------------------------------
 # Arithmetic
 # -----------------------------------------------------------------------------
-
-def signed(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
-def id_older(first, second):
-    """First is older than second, modulo 65,536."""
-    return 1 <= ((second - first) & 0xFFFF) <= 32767
-
-
-def newest_pending_id(identities):
-    """Newest pending ID by the datasheet's tree; identities[link] or None."""
-    level = list(identities)
-    if not level:
-        return None
-    while len(level) > 1:
-        upper = []
-        for index in range(0, len(level) - 1, 2):
-            left, right = level[index], level[index + 1]
-            if left is not None and right is not None:
-                upper.append(right if id_older(left, right) else left)
-            elif left is not None:
-                upper.append(left)
-            else:
-                upper.append(right)
-        if len(level) % 2:
-            upper.append(level[-1])
-        level = upper
-    return level[0]
-
 
 def round_half_away(value):
     return int(math.floor(abs(value) + 0.5)) * (1 if value >= 0 else -1)
@@ -545,81 +498,45 @@ class EventRecord:
     end: int = None
 
 
-@dataclass
-class ApbExpect:
-    write: bool
-    address: int
-    error: int = 0
-    data: int = 0
-    note: str = ""
-
-
 # -----------------------------------------------------------------------------
 # Model
 # -----------------------------------------------------------------------------
 
-class JetModel:
+class JetModel(BlockModel):
     """Cycle model of fu_jet_top, stepped once per clock cycle.
 
     step(cycle, rst_n, words, apb) takes the port values of one cycle and
     returns what the outputs show in that cycle and the expected response
     of an APB transfer sampled in it, then applies the edge that ends the cycle.
+    The output is (tdata, tlast, record) of the result link, or None.
     """
 
+    latency   = LATENCY
+    banks     = BANKS
+    flag_mask = FLAG_MASK
+
     def __init__(self, sizes=None):
-        self.sizes = sizes or Sizes()
-        self.events = []
-        self.release = None
-        self.rst_n = 0
-        self.reset_state()
+        BlockModel.__init__(self, sizes or Sizes())
 
     # Reset
-    def reset_state(self):
-        for record in getattr(self, "in_flight", []):
-            record.fate = "reset"
-        for record, _ in getattr(self, "closing", []):
-            record.fate = "reset"
+    def reset_block(self):
         regions = self.sizes.regions
         self.staging = Config(regions)
         self.active = Config(regions)
-        self.enable = 0
-        self.enable_history = [0, 0, 0]
-        self.enable_set_edge = None
-        self.commit_pending = 0
-        self.fill_bank = 0
-        self.sticky = 0
-        self.irq_enable = 0
-        self.event_count = 0
-        self.discard_count = 0
-        self.last_event = 0
         self.last_met = 0
         self.last_ht = 0
-        self.links = [None] * regions
-        self.previous_words = {}
         self.store_queue = {}
-        self.closing = []
-        self.in_flight = []
-        self.outputs = {}
-        self.edge_actions = {}
-        self.last_accepted_close = None
-        self.framing_since_accept = 0
-        self.discard_since_accept = 0
-        self.commit_request = False
-        self.sticky_clear = 0
 
-    def active_logic(self, cycle):
-        return self.rst_n == 1 and self.release is not None and cycle >= self.release
+    def link_count(self):
+        return self.sizes.regions
 
-    def at_edge(self, cycle, action):
-        self.edge_actions.setdefault(cycle, []).append(action)
+    def link_present(self, link):
+        return self.enabled(link)
+
+    def no_output(self):
+        return None
 
     # Registers as read
-    def in_flight_at(self, cycle):
-        return any(record.close + ACCEPT_OFFSET < cycle <= record.close + LATENCY for record in self.in_flight)
-
-    def idle(self, cycle):
-        return self.enable == 0 and not any(self.enable_history) and not self.in_flight_at(cycle)
-
     def config_id(self):
         return self.sizes.regions | (self.sizes.kept << 8) | (JETS << 16) | (SEED_EXAMINE << 24)
 
@@ -637,8 +554,7 @@ class JetModel:
         if address == CONTROL:
             return self.enable | (self.commit_pending << 1)
         if address == STATUS:
-            empty = int(not self.in_flight_at(cycle))
-            return self.commit_pending | (empty << 1) | (int(self.idle(cycle)) << 2) | (self.fill_bank << 3)
+            return self.status_value(cycle)
         simple = {STICKY: self.sticky, IRQ_ENABLE: self.irq_enable, EVENT_COUNT: self.event_count,
                   DISCARD_COUNT: self.discard_count, CONFIG_ID: self.config_id(), LAST_EVENT: self.last_event,
                   LAST_MET: self.last_met, LAST_HT: self.last_ht}
@@ -650,66 +566,31 @@ class JetModel:
             return self.active.registers[address - ACTIVE_OFFSET]
         return None
 
-    def irq(self):
-        return int((self.sticky & self.irq_enable & FLAG_MASK) != 0)
-
     # APB
-    def apb_expect(self, cycle, write, address, data, strobes):
-        """Expected response of a transfer sampled in cycle and its write, if any."""
-        expect = ApbExpect(write=write, address=address)
-        value = self.read_value(cycle, address)
-        if value is None:
-            expect.error = 1
-            expect.note = "unmapped" if self.region_address(address) is None or address & 3 else "region"
-            return expect, None
-        if not write:
-            expect.data = value
-            return expect, None
-        if address in self.staging.registers:
-            if self.commit_pending:
-                expect.error = 1
-                expect.note = "commit pending"
-                return expect, None
-            merged = self.merged(address, data, strobes)
-            if address == CONE_R2 and strobes & 0x3 and not CONE_R2_MINIMUM <= merged <= CONE_R2_MAXIMUM:
-                expect.error = 1
-                expect.note = "CONE_R2 value"
-                return expect, None
-            if (self.region_address(address) is not None and strobes & 0xC
-                    and (merged >> 16) & 0x7FF > PHI_OFFSET_MAX):
-                expect.error = 1
-                expect.note = "PHI_OFFSET value"
-                return expect, None
-        return expect, (address, data, strobes)
+    def unmapped_note(self, address):
+        return "unmapped" if self.region_address(address) is None or address & 3 else "region"
+
+    def is_staging(self, address):
+        return address in self.staging.registers
+
+    def value_note(self, address, data, strobes):
+        merged = self.merged(address, data, strobes)
+        if address == CONE_R2 and strobes & 0x3 and not CONE_R2_MINIMUM <= merged <= CONE_R2_MAXIMUM:
+            return "CONE_R2 value"
+        if (self.region_address(address) is not None and strobes & 0xC
+                and (merged >> 16) & 0x7FF > PHI_OFFSET_MAX):
+            return "PHI_OFFSET value"
+        return None
 
     def merged(self, address, data, strobes):
         mask = strobe_mask(strobes)
         keep = self.staging.registers[address]
         return ((keep & ~mask) | (data & mask)) & self.staging.mask(address)
 
-    def apply_write(self, cycle, address, data, strobes):
-        if address in self.staging.registers:
-            self.staging.registers[address] = self.merged(address, data, strobes)
-        elif address == CONTROL and strobes & 1:
-            if data & CONTROL_COMMIT:
-                self.commit_request = True
-            enable = data & CONTROL_ENABLE
-            if enable and not self.enable:
-                self.enable_set_edge = cycle + 1
-            self.enable = enable
-        elif address == STICKY and strobes & 1:
-            self.sticky_clear |= data & FLAG_MASK
-        elif address == IRQ_ENABLE and strobes & 1:
-            self.irq_enable = data & FLAG_MASK
+    def write_staging(self, address, data, strobes):
+        self.staging.registers[address] = self.merged(address, data, strobes)
 
     # Framing, applied with the edge ending cycle
-    def set_sticky(self, cycle, bit):
-        self.at_edge(cycle, ("sticky", 1 << bit))
-
-    def framing_discard(self, cycle):
-        self.framing_since_accept = 1
-        self.set_sticky(cycle + 1, FLAG_FRAMING)
-
     def enabled(self, link):
         return (self.active.region_enable >> link) & 1
 
@@ -736,18 +617,6 @@ class JetModel:
         self.closing.append((record, frames))
         return True
 
-    def older_discards(self, cycle):
-        pending = [frame.event_id if frame is not None and not frame.open and self.enabled(link) else None
-                   for link, frame in enumerate(self.links)]
-        present = [identity for identity in pending if identity is not None]
-        if len(set(present)) <= 1:
-            return
-        newest = newest_pending_id(pending)
-        for link, identity in enumerate(pending):
-            if identity is not None and id_older(identity, newest):
-                self.links[link] = None
-                self.framing_discard(cycle)
-
     def end_frame(self, cycle, frame):
         frame.open = False
         if frame.received != frame.count:
@@ -755,6 +624,8 @@ class JetModel:
             self.set_sticky(cycle + 1, FLAG_FRAMING)
 
     def apply_word(self, cycle, link, tdata, tlast):
+        if link >= self.sizes.regions:
+            return
         frame = self.links[link]
         if tdata >> 63:
             if frame is not None:
@@ -787,20 +658,7 @@ class JetModel:
         if tlast:
             self.end_frame(cycle, frame)
 
-    def input_edge(self, cycle):
-        words = self.previous_words
-        if self.enable_set_edge == cycle:
-            self.enable_set_edge = None
-            self.links = [None] * self.sizes.regions
-            return
-        if not self.take_close(cycle):
-            self.older_discards(cycle)
-        for link in sorted(words):
-            if link < self.sizes.regions:
-                tdata, tlast = words[link]
-                self.apply_word(cycle, link, tdata, tlast)
-
-    def store_stage(self, cycle):
+    def input_stage(self, cycle):
         for frame, tdata in self.store_queue.pop(cycle, []):
             if len(frame.kept) >= self.sizes.kept:
                 continue
@@ -808,24 +666,7 @@ class JetModel:
             if candidate is not None:
                 frame.kept.append(candidate)
 
-    # Close accept and event result
-    def accept_edge(self, cycle):
-        accepted = False
-        due = [entry for entry in self.closing if entry[0].close + ACCEPT_OFFSET == cycle]
-        self.closing = [entry for entry in self.closing if entry[0].close + ACCEPT_OFFSET != cycle]
-        for record, frames in due:
-            if self.last_accepted_close is not None and record.close - self.last_accepted_close < EVENT_SPACING:
-                record.fate = "discarded"
-                record.end = cycle
-                self.discard_since_accept = 1
-                self.at_edge(cycle + 1, ("discard",))
-                continue
-            accepted = True
-            self.last_accepted_close = record.close
-            self.fill_bank = (self.fill_bank + 1) % BANKS
-            self.accept(record, frames)
-        return accepted
-
+    # Event result
     def accept(self, record, frames):
         mask = self.active.region_enable
         flags = 0
@@ -837,10 +678,7 @@ class JetModel:
                 continue
             flags |= frame.flags
             kept_by_region.append(list(frame.kept))
-        flags |= self.framing_since_accept << FLAG_FRAMING
-        flags |= self.discard_since_accept << FLAG_DISCARD
-        self.framing_since_accept = 0
-        self.discard_since_accept = 0
+        flags |= self.accepted_flags()
         record.mask = mask
         record.parameters = self.active.parameters()
         record.kept_by_region = kept_by_region
@@ -854,78 +692,9 @@ class JetModel:
             self.outputs[first + index] = (word, int(index == len(record.words) - 1), record)
         self.at_edge(record.close + LATENCY, ("emit", record))
 
-    # Edge effects on registers
-    def register_edge(self, cycle):
-        sets = 0
-        for action in self.edge_actions.pop(cycle, []):
-            kind = action[0]
-            if kind == "sticky":
-                sets |= action[1]
-            elif kind == "discard":
-                sets |= 1 << FLAG_DISCARD
-                self.discard_count = (self.discard_count + 1) & 0xFFFFFFFF
-            elif kind == "emit":
-                record = action[1]
-                self.in_flight.remove(record)
-                record.fate = "emitted"
-                record.end = cycle
-                result = record.result
-                self.event_count = (self.event_count + 1) & 0xFFFFFFFF
-                self.last_event = record.event_id | (len(result.jets) << 16) | (record.flags << 20)
-                self.last_met = result.met[2] | (result.met[3] << 16)
-                self.last_ht = result.ht
-                sets |= record.flags & ((1 << FLAG_SEED_LIMIT) | (1 << FLAG_SATURATE))
-        self.sticky = ((self.sticky & ~self.sticky_clear) | sets) & FLAG_MASK
-
-    # One cycle
-    def step(self, cycle, rst_n, words, apb=None):
-        """Port values of cycle in, expected outputs of cycle out.
-
-        words: {link: (tdata, tlast)} of the region links with tvalid high
-        apb:   (write, address, data, strobes) of a transfer sampled in its
-               first access cycle, which is this one
-        Returns (output, irq, apb_expect): output is (tdata, tlast, record)
-        or None; apb_expect is None when no transfer may be sampled in this
-        cycle.
-        """
-        if rst_n == 0:
-            self.reset_state()
-            self.rst_n = 0
-            self.release = None
-            return None, 0, None
-        if self.rst_n == 0:
-            self.rst_n = 1
-            self.release = cycle + RESET_RELEASE_EDGES
-        if not self.active_logic(cycle):
-            self.previous_words = {}
-            return None, self.irq(), None
-
-        output = self.outputs.pop(cycle, None)
-        irq = self.irq()
-        expect = None
-        write = None
-        if apb is not None:
-            expect, write = self.apb_expect(cycle, *apb)
-
-        # Edge ending cycle
-        self.commit_request = False
-        self.sticky_clear = 0
-        idle = self.idle(cycle)
-        pending = self.commit_pending
-        self.store_stage(cycle)
-        self.input_edge(cycle)
-        accepted = self.accept_edge(cycle)
-        if pending and (accepted or idle):
-            self.active = self.staging.copy()
-            self.commit_pending = 0
-        enable_before = self.enable
-        if write is not None:
-            self.apply_write(cycle, *write)
-        # A second request while one is pending has no further effect, even
-        # when the pending one applies with this edge.
-        if self.commit_request and not pending:
-            self.commit_pending = 1
-        self.register_edge(cycle)
-        self.enable_history = self.enable_history[1:] + [enable_before]
-        self.previous_words = dict(words) if words else {}
-        return output, irq, expect
+    def emit(self, record):
+        result = record.result
+        self.last_event = record.event_id | (len(result.jets) << 16) | (record.flags << 20)
+        self.last_met = result.met[2] | (result.met[3] << 16)
+        self.last_ht = result.ht
+        return record.flags & ((1 << FLAG_SEED_LIMIT) | (1 << FLAG_SATURATE))

@@ -19,7 +19,6 @@
 import argparse
 import io
 import os
-import re
 import sys
 import time
 
@@ -34,13 +33,12 @@ import fu_jet_check  # noqa: E402
 import fu_jet_model  # noqa: E402
 import jet_accuracy  # noqa: E402
 import jet_generator  # noqa: E402
+from fu_stream_report import finish_report, latency_problems, read_check  # noqa: E402
 
 EVENTS_TARGET  = 10000
 LATENCY_TARGET = 200
 DEFAULT_SEED   = 6301
 TEST_NAME      = "jet_throughput_stream"
-CHECK_LINE     = re.compile(r"^check: (\d+) passed, (\d+) failed$")
-EVENT_LINE     = re.compile(r"^event ([0-9a-f]{4}) C=(\d+) (pass|FAIL)")
 
 # Occupancy mix of the stream: process, pile-up mean and share of events.
 # Empty events send header-only frames on every region.
@@ -168,36 +166,6 @@ def measure(arguments):
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
-def read_check(folder, problems):
-    """Totals of check.out and the verdict of every event by its C."""
-    totals = None
-    verdicts = {}
-    failures = []
-    try:
-        with open(os.path.join(folder, "check.out")) as handle:
-            for line in handle:
-                text = line.strip()
-                match = CHECK_LINE.match(text)
-                if match:
-                    totals = (int(match.group(1)), int(match.group(2)))
-                    continue
-                match = EVENT_LINE.match(text)
-                if match:
-                    verdicts[int(match.group(2))] = match.group(3) == "pass"
-                if text.startswith("FAIL "):
-                    failures.append(text[len("FAIL "):])
-                elif " FAIL " in text:
-                    failures.append(text)
-    except OSError:
-        pass
-    if totals is None:
-        problems.append("no bit-exact check result")
-    elif totals[1]:
-        problems.append("%d failures in the bit-exact check, see check.out" % totals[1])
-        problems += failures[:20]
-    return totals, verdicts
-
-
 def read_latencies(folder, problems):
     latencies = {}
     lengths = {}
@@ -241,10 +209,7 @@ def report(arguments):
         problems.append("%d of %d events passed the bit-exact check" % (passed, len(closes)))
     if measured != len(closes):
         problems.append("latency measured on %d of %d events" % (measured, len(closes)))
-    if len(values) != 1:
-        problems.append("latency takes %d values" % len(values))
-    elif max(values) > LATENCY_TARGET:
-        problems.append("latency %d exceeds %d cycles" % (max(values), LATENCY_TARGET))
+    latency_problems(values, LATENCY_TARGET, problems)
     if spacing and spacing != [jet_generator.EVENT_INTERVAL]:
         problems.append("close spacing takes the values %s" % spacing)
 
@@ -276,22 +241,7 @@ def report(arguments):
     lines.append("  latency              %s" % (", ".join("%d cycles on %d events" % (value, count)
                                                           for value, count in sorted(values.items())) or "-"))
     lines.append("  distinct latencies   %d" % len(values))
-    if arguments.seconds:
-        lines.append("")
-        lines.append("Run time in seconds:")
-        lines += ["  %s" % item.replace("=", " ") for item in arguments.seconds]
-    if problems:
-        lines.append("")
-        lines += ["FAIL %s" % problem for problem in problems[:100]]
-        if len(problems) > 100:
-            lines.append("FAIL ... %d more" % (len(problems) - 100))
-    lines.append("")
-    lines.append("throughput: %s" % ("target met" if not problems else "FAILED"))
-    text = "\n".join(lines) + "\n"
-    with open(os.path.join(folder, "report.txt"), "w") as handle:
-        handle.write(text)
-    sys.stdout.write(text)
-    return 0 if not problems else 1
+    return finish_report(folder, lines, arguments.seconds, problems)
 
 
 def model_only(arguments):

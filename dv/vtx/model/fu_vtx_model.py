@@ -3,18 +3,26 @@
 # Bit-exact cycle model of the vertex finder
 # =============================================================================
 
+import os
+import sys
 from dataclasses import dataclass, field
+
+sys.path.append(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+# Shared rules, also exported under the block model's name
+from fu_block_model import (ACCEPT_OFFSET, CLOSE_TAKE_OFFSET, CONFIG_ID, CONTROL,  # noqa: E402,F401
+                            CONTROL_COMMIT, CONTROL_ENABLE, DISCARD_COUNT, EVENT_COUNT, EVENT_SPACING,
+                            FLAG_CAPACITY, FLAG_DISCARD, FLAG_FRAMING, FLAG_RANGE, IRQ_ENABLE, LAST_EVENT,
+                            RESET_RELEASE_EDGES, STATUS, STICKY, ApbExpect, BlockModel, id_older,
+                            newest_pending_id, signed, strobe_mask)
 
 # -----------------------------------------------------------------------------
 # Constants
 # -----------------------------------------------------------------------------
 
-LATENCY             = 84
-EVENT_SPACING       = 63
-CLOSE_TAKE_OFFSET   = 2
-ACCEPT_OFFSET       = 3
-HIST_OFFSET         = 3
-RESET_RELEASE_EDGES = 2
+LATENCY     = 84
+HIST_OFFSET = 3
+BANKS       = 2
 
 BINS             = 256
 BIN_OFFSET       = 512
@@ -27,10 +35,6 @@ RECIPROCAL_SHIFT = 10
 COORD_RESERVED   = 0x200
 RESERVED_MASK    = ((1 << 13) - 1) << 50
 
-FLAG_CAPACITY      = 0
-FLAG_RANGE         = 1
-FLAG_FRAMING       = 2
-FLAG_DISCARD       = 3
 FLAG_HIST_SATURATE = 4
 FLAG_NO_VERTEX     = 5
 FLAG_BITS          = 6
@@ -42,14 +46,6 @@ FLAG_NAMES = ("CAPACITY", "RANGE", "FRAMING", "DISCARD", "HIST_SATURATE", "NO_VE
 # Register map
 # -----------------------------------------------------------------------------
 
-CONTROL            = 0x000
-STATUS             = 0x004
-STICKY             = 0x008
-IRQ_ENABLE         = 0x00C
-EVENT_COUNT        = 0x010
-DISCARD_COUNT      = 0x014
-CONFIG_ID          = 0x018
-LAST_EVENT         = 0x020
 LAST_VERTEX        = 0x024
 LAST_SUM0          = 0x028
 LAST_SUM1          = 0x02C
@@ -64,9 +60,6 @@ ACTIVE_PT_CAP      = 0x084
 ACTIVE_WINDOW      = 0x088
 ACTIVE_MIN_SUM     = 0x08C
 ACTIVE_OUTPUT_MODE = 0x090
-
-CONTROL_ENABLE = 0x1
-CONTROL_COMMIT = 0x2
 
 STAGING_RESET = {
     TRACK_SELECT:   0x00000000,
@@ -98,14 +91,6 @@ def staging_mask(address, output_links):
     if address == OUTPUT_MODE:
         return (1 << (2 * output_links)) - 1
     raise KeyError(address)
-
-
-def strobe_mask(strobes):
-    mask = 0
-    for byte in range(4):
-        if (strobes >> byte) & 1:
-            mask |= 0xFF << (8 * byte)
-    return mask
 
 
 # -----------------------------------------------------------------------------
@@ -154,37 +139,6 @@ class Config:
 # -----------------------------------------------------------------------------
 # Arithmetic
 # -----------------------------------------------------------------------------
-
-def signed(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
-def id_older(first, second):
-    """First is older than second, modulo 65,536."""
-    return 1 <= ((second - first) & 0xFFFF) <= 32767
-
-
-def newest_pending_id(identities):
-    """Newest pending ID by the datasheet's tree; identities[link] or None."""
-    level = list(identities)
-    if not level:
-        return None
-    while len(level) > 1:
-        upper = []
-        for index in range(0, len(level) - 1, 2):
-            left, right = level[index], level[index + 1]
-            if left is not None and right is not None:
-                upper.append(right if id_older(left, right) else left)
-            elif left is not None:
-                upper.append(left)
-            else:
-                upper.append(right)
-        if len(level) % 2:
-            upper.append(level[-1])
-        level = upper
-    return level[0]
-
 
 def reciprocal_entry(index):
     # floor(2^24 / (2i + 513) + 0.5), in integers
@@ -343,89 +297,49 @@ class EventRecord:
     end: int = None
 
 
-@dataclass
-class ApbExpect:
-    write: bool
-    address: int
-    error: int = 0
-    data: int = 0
-    note: str = ""
-
-
 # -----------------------------------------------------------------------------
 # Model
 # -----------------------------------------------------------------------------
 
-class VtxModel:
+class VtxModel(BlockModel):
     """Cycle model of fu_vtx_top, stepped once per clock cycle.
 
     step(cycle, rst_n, words, apb) takes the port values of one cycle and
     returns what the outputs show in that cycle and the expected response
     of an APB transfer decided in it, then applies the edge that ends the cycle.
+    The outputs map an output link to (tdata, tlast, record).
     """
 
+    latency   = LATENCY
+    banks     = BANKS
+    flag_mask = FLAG_MASK
+
     def __init__(self, sizes=None):
-        self.sizes = sizes or Sizes()
-        self.events = []
-        self.release = None
-        self.rst_n = 0
-        self.lost_in_reset = []
-        self.reset_state()
+        BlockModel.__init__(self, sizes or Sizes())
 
     # Reset
-    def reset_state(self):
-        for record in getattr(self, "in_flight", []):
-            record.fate = "reset"
-        for record, _ in getattr(self, "closing", []):
-            record.fate = "reset"
+    def reset_block(self):
         self.staging = Config()
         self.active = Config()
-        self.enable = 0
-        self.enable_history = [0, 0, 0]
-        self.enable_set_edge = None
-        self.commit_pending = 0
-        self.fill_bank = 0
-        self.sticky = 0
-        self.irq_enable = 0
-        self.event_count = 0
-        self.discard_count = 0
-        self.last_event = 0
         self.last_vertex = 0
         self.last_sum0 = 0
         self.last_sum1 = 0
-        self.links = [None] * self.sizes.track_links
-        self.previous_words = {}
         self.hist_queue = {}
-        self.closing = []
-        self.in_flight = []
-        self.outputs = {}
-        self.edge_actions = {}
-        self.last_accepted_close = None
-        self.framing_since_accept = 0
-        self.discard_since_accept = 0
-        self.snapshot = self.register_values(None)
 
-    def active_logic(self, cycle):
-        return self.rst_n == 1 and self.release is not None and cycle >= self.release
+    def link_count(self):
+        return self.sizes.track_links
 
-    # Scheduling of edge effects
-    def at_edge(self, cycle, action):
-        self.edge_actions.setdefault(cycle, []).append(action)
+    def link_present(self, link):
+        return True
+
+    def no_output(self):
+        return {}
 
     # Registers as read
-    def in_flight_at(self, cycle):
-        return any(record.close + ACCEPT_OFFSET < cycle <= record.close + LATENCY for record in self.in_flight)
-
-    def idle(self, cycle):
-        return (self.enable == 0 and not any(self.enable_history)
-                and (cycle is None or not self.in_flight_at(cycle)))
-
     def register_values(self, cycle):
-        empty = 1 if cycle is None else int(not self.in_flight_at(cycle))
         values = {
             CONTROL:       self.enable | (self.commit_pending << 1),
-            STATUS:        (self.commit_pending | (empty << 1) | (int(self.idle(cycle)) << 2)
-                            | (self.fill_bank << 3)),
+            STATUS:        self.status_value(cycle),
             STICKY:        self.sticky,
             IRQ_ENABLE:    self.irq_enable,
             EVENT_COUNT:   self.event_count,
@@ -442,55 +356,31 @@ class VtxModel:
             values[address + ACTIVE_OFFSET] = self.active.registers[address]
         return values
 
-    def irq(self):
-        return int((self.sticky & self.irq_enable & FLAG_MASK) != 0)
+    def read_value(self, cycle, address):
+        values = self.register_values(cycle)
+        if address & 3 or address not in values:
+            return None
+        return values[address]
 
     # APB
-    def apb_expect(self, cycle, write, address, data, strobes):
-        """Expected response of a transfer decided in cycle and its write, if any."""
-        expect = ApbExpect(write=write, address=address)
-        values = self.snapshot
-        if address & 3 or address not in values:
-            expect.error = 1
-            expect.note = "unmapped"
-            return expect, None
-        if not write:
-            expect.data = values[address]
-            return expect, None
-        if address in STAGING_RESET:
-            if self.commit_pending:
-                expect.error = 1
-                expect.note = "commit pending"
-                return expect, None
-            if address == WINDOW and strobes & 1 and (data & 7) not in (1, 2, 3, 4):
-                expect.error = 1
-                expect.note = "window value"
-                return expect, None
-        return expect, (address, data, strobes)
+    def unmapped_note(self, address):
+        return "unmapped"
 
-    def apply_write(self, cycle, address, data, strobes):
+    def is_staging(self, address):
+        return address in STAGING_RESET
+
+    def value_note(self, address, data, strobes):
+        if address == WINDOW and strobes & 1 and (data & 7) not in (1, 2, 3, 4):
+            return "window value"
+        return None
+
+    def write_staging(self, address, data, strobes):
         mask = strobe_mask(strobes)
-        if address in STAGING_RESET:
-            keep = self.staging.registers[address]
-            written = (keep & ~mask) | (data & mask)
-            self.staging.registers[address] = written & staging_mask(address, self.sizes.output_links)
-        elif address == CONTROL and strobes & 1:
-            if data & CONTROL_COMMIT:
-                self.commit_request = True
-            enable = data & CONTROL_ENABLE
-            if enable and not self.enable:
-                self.enable_set_edge = cycle + 1
-            self.enable = enable
-        elif address == STICKY and strobes & 1:
-            self.sticky_clear |= data & FLAG_MASK
-        elif address == IRQ_ENABLE and strobes & 1:
-            self.irq_enable = data & FLAG_MASK
+        keep = self.staging.registers[address]
+        written = (keep & ~mask) | (data & mask)
+        self.staging.registers[address] = written & staging_mask(address, self.sizes.output_links)
 
     # Input framing, applied with the edge ending cycle
-    def framing_discard(self, cycle):
-        self.framing_since_accept = 1
-        self.at_edge(cycle + 1, ("sticky", 1 << FLAG_FRAMING))
-
     def take_close(self, cycle):
         frames = self.links
         if not all(frame is not None and not frame.open for frame in frames):
@@ -507,17 +397,6 @@ class VtxModel:
         self.links = [None] * self.sizes.track_links
         return True
 
-    def older_discards(self, cycle):
-        pending = [frame.event_id if frame is not None and not frame.open else None for frame in self.links]
-        present = [identity for identity in pending if identity is not None]
-        if len(set(present)) <= 1:
-            return
-        newest = newest_pending_id(pending)
-        for link, identity in enumerate(pending):
-            if identity is not None and id_older(identity, newest):
-                self.links[link] = None
-                self.framing_discard(cycle)
-
     def apply_word(self, cycle, link, tdata, tlast):
         frame = self.links[link]
         if tdata >> 63:
@@ -531,155 +410,55 @@ class VtxModel:
             return
         if out_of_range(tdata):
             frame.flags |= 1 << FLAG_RANGE
-            self.at_edge(cycle + 1, ("sticky", 1 << FLAG_RANGE))
+            self.set_sticky(cycle + 1, FLAG_RANGE)
         elif frame.kept >= self.sizes.link_tracks:
             frame.flags |= 1 << FLAG_CAPACITY
-            self.at_edge(cycle + 1, ("sticky", 1 << FLAG_CAPACITY))
+            self.set_sticky(cycle + 1, FLAG_CAPACITY)
         else:
             frame.kept += 1
             self.hist_queue.setdefault(cycle - 1 + HIST_OFFSET, []).append((frame, tdata))
         if tlast:
             frame.open = False
 
-    def input_edge(self, cycle):
-        words = self.previous_words
-        if self.enable_set_edge == cycle:
-            self.enable_set_edge = None
-            self.links = [None] * self.sizes.track_links
-            return
-        if not self.take_close(cycle):
-            self.older_discards(cycle)
-        for link in sorted(words):
-            tdata, tlast = words[link]
-            self.apply_word(cycle, link, tdata, tlast)
-
-    def histogram_stage(self, cycle):
+    def input_stage(self, cycle):
         for frame, tdata in self.hist_queue.pop(cycle, []):
             weight = track_weight(tdata, self.active)
             if weight is not None:
                 frame.add(track_bin(tdata), weight)
 
-    # Close accept and event result
-    def accept_edge(self, cycle):
-        accepted = False
-        due = [entry for entry in self.closing if entry[0].close + ACCEPT_OFFSET == cycle]
-        self.closing = [entry for entry in self.closing if entry[0].close + ACCEPT_OFFSET != cycle]
-        for record, frames in due:
-            if self.last_accepted_close is not None and record.close - self.last_accepted_close < EVENT_SPACING:
-                record.fate = "discarded"
-                record.end = cycle
-                self.discard_since_accept = 1
-                self.at_edge(cycle + 1, ("discard",))
-                continue
-            accepted = True
-            self.last_accepted_close = record.close
-            self.fill_bank ^= 1
-            histogram = [sum(frame.histogram[index] for frame in frames) for index in range(BINS)]
-            flags = 0
-            for frame in frames:
-                flags |= frame.flags
-                if frame.saturated:
-                    flags |= 1 << FLAG_HIST_SATURATE
-            flags |= self.framing_since_accept << FLAG_FRAMING
-            flags |= self.discard_since_accept << FLAG_DISCARD
-            self.framing_since_accept = 0
-            self.discard_since_accept = 0
-            record.window = self.active.window
-            record.vertex_min_sum = self.active.vertex_min_sum
-            record.modes = tuple(self.active.output_mode(link) for link in range(self.sizes.output_links))
-            record.histogram = histogram
-            record.result = find_vertices(histogram, record.window, record.vertex_min_sum)
-            if not record.result.valid[0]:
-                flags |= 1 << FLAG_NO_VERTEX
-            record.flags = flags
-            vertex = vertex_word(record.result)
-            record.words = {}
-            for link, mode in enumerate(record.modes):
-                header = header_word(record.event_id, mode, flags, *record.result.sums)
-                record.words[link] = (header, vertex)
-            record.fate = "in flight"
-            self.in_flight.append(record)
-            header_cycle = record.close + LATENCY - 1
-            for link in range(self.sizes.output_links):
-                self.outputs.setdefault(header_cycle, {})[link] = (record.words[link][0], 0, record)
-                self.outputs.setdefault(header_cycle + 1, {})[link] = (record.words[link][1], 1, record)
-            self.at_edge(record.close + LATENCY, ("emit", record))
-        return accepted
+    # Event result
+    def accept(self, record, frames):
+        histogram = [sum(frame.histogram[index] for frame in frames) for index in range(BINS)]
+        flags = 0
+        for frame in frames:
+            flags |= frame.flags
+            if frame.saturated:
+                flags |= 1 << FLAG_HIST_SATURATE
+        flags |= self.accepted_flags()
+        record.window = self.active.window
+        record.vertex_min_sum = self.active.vertex_min_sum
+        record.modes = tuple(self.active.output_mode(link) for link in range(self.sizes.output_links))
+        record.histogram = histogram
+        record.result = find_vertices(histogram, record.window, record.vertex_min_sum)
+        if not record.result.valid[0]:
+            flags |= 1 << FLAG_NO_VERTEX
+        record.flags = flags
+        vertex = vertex_word(record.result)
+        record.words = {}
+        for link, mode in enumerate(record.modes):
+            header = header_word(record.event_id, mode, flags, *record.result.sums)
+            record.words[link] = (header, vertex)
+        record.fate = "in flight"
+        self.in_flight.append(record)
+        header_cycle = record.close + LATENCY - 1
+        for link in range(self.sizes.output_links):
+            self.outputs.setdefault(header_cycle, {})[link] = (record.words[link][0], 0, record)
+            self.outputs.setdefault(header_cycle + 1, {})[link] = (record.words[link][1], 1, record)
+        self.at_edge(record.close + LATENCY, ("emit", record))
 
-    # Edge effects on registers
-    def register_edge(self, cycle):
-        sets = 0
-        for action in self.edge_actions.pop(cycle, []):
-            kind = action[0]
-            if kind == "sticky":
-                sets |= action[1]
-            elif kind == "discard":
-                sets |= 1 << FLAG_DISCARD
-                self.discard_count = (self.discard_count + 1) & 0xFFFFFFFF
-            elif kind == "emit":
-                record = action[1]
-                self.in_flight.remove(record)
-                record.fate = "emitted"
-                record.end = cycle
-                self.event_count = (self.event_count + 1) & 0xFFFFFFFF
-                self.last_event = record.event_id | (record.flags << 16)
-                self.last_vertex = vertex_word(record.result)
-                self.last_sum0 = record.result.sums[0]
-                self.last_sum1 = record.result.sums[1]
-                sets |= record.flags & ((1 << FLAG_HIST_SATURATE) | (1 << FLAG_NO_VERTEX))
-        self.sticky = (self.sticky & ~self.sticky_clear) | sets
-        self.sticky &= FLAG_MASK
-
-    # One cycle
-    def step(self, cycle, rst_n, words, apb=None):
-        """Port values of cycle in, expected outputs of cycle out.
-
-        words: {link: (tdata, tlast)} of the links with tvalid high
-        apb:   (write, address, data, strobes) of a transfer decided in its
-               first access cycle, which is this one
-        Returns (outputs, irq, apb_expect): outputs maps an output link to
-        (tdata, tlast, record); apb_expect is None when no transfer may be
-        decided in this cycle.
-        """
-        if rst_n == 0:
-            self.reset_state()
-            self.rst_n = 0
-            self.release = None
-            return {}, 0, None
-        if self.rst_n == 0:
-            self.rst_n = 1
-            self.release = cycle + RESET_RELEASE_EDGES
-        if not self.active_logic(cycle):
-            self.previous_words = {}
-            return {}, self.irq(), None
-
-        self.snapshot = self.register_values(cycle)
-        outputs = self.outputs.pop(cycle, {})
-        irq = self.irq()
-        expect = None
-        write = None
-        if apb is not None:
-            expect, write = self.apb_expect(cycle, *apb)
-
-        # Edge ending cycle
-        self.commit_request = False
-        self.sticky_clear = 0
-        idle = self.idle(cycle)
-        pending = self.commit_pending
-        self.histogram_stage(cycle)
-        self.input_edge(cycle)
-        accepted = self.accept_edge(cycle)
-        if pending and (accepted or idle):
-            self.active = self.staging.copy()
-            self.commit_pending = 0
-        enable_before = self.enable
-        if write is not None:
-            self.apply_write(cycle, *write)
-        # A second request while one is pending has no further effect, even
-        # when the pending one applies with this edge.
-        if self.commit_request and not pending:
-            self.commit_pending = 1
-        self.register_edge(cycle)
-        self.enable_history = self.enable_history[1:] + [enable_before]
-        self.previous_words = dict(words)
-        return outputs, irq, expect
+    def emit(self, record):
+        self.last_event = record.event_id | (record.flags << 16)
+        self.last_vertex = vertex_word(record.result)
+        self.last_sum0 = record.result.sums[0]
+        self.last_sum1 = record.result.sums[1]
+        return record.flags & ((1 << FLAG_HIST_SATURATE) | (1 << FLAG_NO_VERTEX))

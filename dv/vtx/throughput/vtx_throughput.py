@@ -15,7 +15,6 @@
 
 import argparse
 import os
-import re
 import sys
 import time
 
@@ -23,8 +22,10 @@ import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "accuracy"))
+sys.path.insert(1, os.path.join(HERE, "..", "..", "model"))
 
 import vtx_generator  # noqa: E402
+from fu_stream_report import finish_report, latency_problems, read_check  # noqa: E402
 
 LATENCY_TARGET = 100
 EVENTS_TARGET  = 10000
@@ -35,8 +36,6 @@ ENABLE_TO_DATA = 6
 END_MARGIN     = 40
 TRANSFER_SPAN  = 3
 TEST_NAME      = "vtx_throughput_stream"
-CHECK_LINE     = re.compile(r"^check: (\d+) passed, (\d+) failed$")
-EVENT_LINE     = re.compile(r"^event ([0-9a-f]{4}) C=(\d+) (pass|FAIL)")
 FOLLOW_BLOCK   = 1 << 20
 FOLLOW_PAUSE   = 0.05
 
@@ -348,36 +347,6 @@ def measure(arguments):
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
-def read_check(folder, problems):
-    """Totals of check.out and the verdict of every event by its C."""
-    check = None
-    verdicts = {}
-    failures = []
-    try:
-        with open(os.path.join(folder, "check.out")) as handle:
-            for line in handle:
-                text = line.strip()
-                match = CHECK_LINE.match(text)
-                if match:
-                    check = (int(match.group(1)), int(match.group(2)))
-                    continue
-                match = EVENT_LINE.match(text)
-                if match:
-                    verdicts[int(match.group(2))] = match.group(3) == "pass"
-                if text.startswith("FAIL "):
-                    failures.append(text[len("FAIL "):])
-                elif " FAIL " in text:
-                    failures.append(text)
-    except OSError:
-        pass
-    if check is None:
-        problems.append("no bit-exact check result")
-    elif check[1]:
-        problems.append("%d failures in the bit-exact check, see check.out" % check[1])
-        problems += failures[:20]
-    return check, verdicts
-
-
 def read_latencies(folder, problems):
     """Latency and seen OUTPUT_MODE of every measured event by its C."""
     latencies = {}
@@ -446,10 +415,7 @@ def report(arguments):
         problems.append("%d of %d planned events passed the bit-exact check" % (passed, planned))
     if measured != planned:
         problems.append("latency measured on %d of %d planned events" % (measured, planned))
-    if len(values) != 1:
-        problems.append("latency takes %d values" % len(values))
-    elif max(values) > LATENCY_TARGET:
-        problems.append("latency %d exceeds %d cycles" % (max(values), LATENCY_TARGET))
+    latency_problems(values, LATENCY_TARGET, problems)
 
     lines = ["Vertex finder throughput and latency",
              "Target: %d generated events back to back, one close every %d cycles, every one bit-exact with the "
@@ -475,22 +441,7 @@ def report(arguments):
     lines.append("  segment mode        %d of %d events carry their segment's OUTPUT_MODE" % (switched, planned))
     if check is not None:
         lines.append("  model check         %d passed, %d failed" % check)
-    if arguments.seconds:
-        lines.append("")
-        lines.append("Run time in seconds:")
-        lines += ["  %s" % item.replace("=", " ") for item in arguments.seconds]
-    if problems:
-        lines.append("")
-        lines += ["FAIL %s" % problem for problem in problems[:100]]
-        if len(problems) > 100:
-            lines.append("FAIL ... %d more" % (len(problems) - 100))
-    lines.append("")
-    lines.append("throughput: %s" % ("target met" if not problems else "FAILED"))
-    text = "\n".join(lines) + "\n"
-    with open(os.path.join(folder, "report.txt"), "w") as handle:
-        handle.write(text)
-    sys.stdout.write(text)
-    return 0 if not problems else 1
+    return finish_report(folder, lines, arguments.seconds, problems)
 
 
 def main():
