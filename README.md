@@ -177,7 +177,7 @@ Correlator:
 | Cells with unit boundaries kept | 120,924 (fu_puppi 54,908, fu_link 19,743, fu_sort 18,282, fu_in 9,006, fu_csr 8,845, fu_esum 6,130, fu_pv 2,077, fu_out 1,906) | not judged | synth |
 | Worst setup slack at 425 MHz, slow corner, before layout | +695.5 ps, from apb_paddr into a fu_csr flip-flop | 0 or more | synth |
 | RAM macros | 23 fakeregfile_128x64, 7 fakeregfile_64x64, 3 fakeregfile_32x46 | | synth |
-| Top-level tests at the reduced size, bit-exact with the model | 62 of 63 pass, puppi_saturate skipped with its reason | every test that applies | test-reduced |
+| Top-level tests at the reduced size, bit-exact with the model | 63 of 64 pass, puppi_saturate skipped with its reason | every test that applies | test-reduced |
 | Cells of the reduced fu_top in the layout flow's synthesis, macros excluded | 45,218, of which 7,898 flip-flops, and 29 macros | not judged | pnr |
 | Layout of the reduced fu_top, whole | not finished after two attempts: placement, clock tree and global routing done, detailed routing stopped at 12.2 GB by the out-of-memory killer in the first and at 19.4 GB, 80% into its first pass, in the second | every net routed, no violation | pnr |
 | Setup and hold slack of that layout after global routing, slow corner, estimated parasitics | setup +6.65 ps, from apb_paddr[6] into a fu_csr bank register, hold +22.57 ps | 0 or more | pnr |
@@ -250,7 +250,6 @@ Correlator:
 * At the reduced size puppi_saturate is skipped, because PUPPI_SATURATE needs 17 references of one neutral. sticky_rise_cycles cannot reach that flag there, and the forward reference limit of 30 is never reached, so the PUPPI_SATURATE edge at PAIR_UNITS below 16 and the reference limit run in no CI test at that size. The throughput, accuracy and coverage runs are at the full size only.
 * CI runs the top level at the full and the reduced size and the linker testbench also at one size where the muons fall in two passes. Other legal sets, among them an odd TRACKS, are elaborated by the units' checks but not simulated in CI. A suite run at TRACKS 12, HADRONIC 8, EM 6, MUONS 3, PAIR_UNITS 4, LINK_LANES 8 and CANDIDATES 16 passed 62 of 63 with puppi_saturate skipped, outside CI.
 * The forward reference limit (30) and the first EM cluster number (20) are the same at every size. CONFIG_ID reports TRACKS, HADRONIC, EM and MUONS only, so software cannot read PAIR_UNITS, LINK_LANES or CANDIDATES of a build.
-* No test alternates large and small events at the full rate on purpose, the case of finding 18 of doc/design_review.rst. The fu_puppi copies of the per-event values that it needs are checked only through the ordinary suites.
 * With more than two link passes, the pass combine of fu_link goes from RAM read data through a 14-bit compare and a select to RAM write data in one cycle. It meets timing at the reduced size, and other sets are not timed.
 
 Vertex finder:
