@@ -16,6 +16,8 @@
 # MUTANT_TIME_LIMIT sets the wall-clock limit per run in seconds (default
 # three times the test's run on the unchanged copy, at least 1200 s).
 # PROOF_TIME_LIMIT sets the limit of one eqy or sby proof (default 1800 s).
+# The testbench builds go through ccache where it is installed, with its cache
+# in <build>/mutants/ccache. CCACHE_DISABLE=1 builds without it.
 
 set -u -o pipefail
 
@@ -77,26 +79,69 @@ if [ ! -f "$table" ]; then
   echo "mutants: $table not found"
   exit 1
 fi
-if [ ! -f "$repository/$runner" ]; then
+
+mkdir -p "$build/mutants"
+work=$(cd "$build/mutants" && pwd)
+baseline=$work/baseline
+
+# -----------------------------------------------------------------------------
+# Snapshot
+# -----------------------------------------------------------------------------
+# The sources, the table and the proof files are copied once, before any test.
+# Every baseline and mutant copy is taken from that snapshot, so an edit of the
+# repository during the run reaches none of them. A copy holds the sources
+# that the tests read, never the build folder.
+rm -rf "$baseline" "$work/snapshot"
+mkdir -p "$baseline/source" "$work/snapshot/proofs"
+for item in rtl dv sw Makefile; do
+  [ -e "$repository/$item" ] && cp -a "$repository/$item" "$baseline/source/"
+done
+cp "$table" "$work/snapshot/mutants.tsv"
+table=$work/snapshot/mutants.tsv
+for file in "$proofs"/*.eqy "$proofs"/*.sby; do
+  [ -f "$file" ] && cp "$file" "$work/snapshot/proofs/"
+done
+proofs=$work/snapshot/proofs
+if [ ! -f "$baseline/source/$runner" ]; then
   echo "mutants: test runner $runner not found"
   exit 1
 fi
 
-mkdir -p "$build/mutants"
-work=$(cd "$build/mutants" && pwd)
+make_copy() {
+  rm -rf "$1"
+  mkdir -p "$(dirname "$1")"
+  cp -a "$baseline/source" "$1"
+}
+
+# A copy whose test ended in an outcome other than a pass or a fail is kept for
+# diagnosis, but without its Verilator object folders, which hold nearly all
+# of its size. Every object folder holds a <prefix>_classes.mk.
+drop_objects() {
+  [ -d "$1" ] || return 0
+  find "$1" -name '*_classes.mk' -printf '%h\0' | sort -zu | xargs -0 -r rm -rf
+}
 
 # -----------------------------------------------------------------------------
-# Copies and tests
+# Compiler cache
 # -----------------------------------------------------------------------------
-# A copy holds the sources that the tests read, never the build folder.
-make_copy() {
-  local folder=$1 item
-  rm -rf "$folder"
-  mkdir -p "$folder"
-  for item in rtl dv sw Makefile; do
-    [ -e "$repository/$item" ] && cp -a "$repository/$item" "$folder/"
-  done
-}
+# Verilator's generated makefile puts OBJCACHE before each compile. The base
+# folder makes the paths of different copies hash alike. The cache lives only
+# for this run.
+cache=$work/ccache
+rm -rf "$cache"
+if ! command -v ccache >/dev/null; then
+  echo "mutants: ccache not found, the testbenches build without it"
+elif [ -n "${CCACHE_DISABLE:-}" ]; then
+  echo "mutants: CCACHE_DISABLE is set, the testbenches build without ccache"
+else
+  export OBJCACHE=ccache CCACHE_DIR=$cache CCACHE_BASEDIR=$work
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-1G}
+  ccache --zero-stats >/dev/null
+fi
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
 
 # Runs one test in a copy. Prints one of pass, fail, build_error, time_out,
 # error. A unit test passes when every case of that unit passes.
@@ -224,8 +269,6 @@ throttle() {
 # -----------------------------------------------------------------------------
 # Each test must pass on the unchanged copy, or its mutants are not run. The
 # time of that run sets the limit of its mutants.
-baseline=$work/baseline
-make_copy "$baseline/source"
 declare -A tests_seen
 tests=()
 for id in "${ids[@]}"; do
@@ -238,10 +281,7 @@ done
 # With --shared-build the tests share one copy. The first test builds it
 # alone and the others find the build up to date. Its time, build included,
 # is added to every limit, because each mutant builds again.
-if [ -n "$shared_build" ]; then
-  rm -rf "$baseline/shared"
-  cp -a "$baseline/source" "$baseline/shared"
-fi
+[ -n "$shared_build" ] && make_copy "$baseline/shared"
 
 baseline_one() {
   local test=$1 name=${1//:/_} folder start result
@@ -249,12 +289,18 @@ baseline_one() {
     folder=$baseline/shared
   else
     folder=$baseline/$name
-    rm -rf "$folder"
-    cp -a "$baseline/source" "$folder"
+    make_copy "$folder"
   fi
   start=$(date +%s)
   result=$(run_test "$folder" "$test" 3600 "$baseline/$name.log")
   echo "$result $(($(date +%s) - start))" >"$baseline/$name.result"
+  if [ -z "$shared_build" ]; then
+    if [ "$result" = pass ]; then
+      rm -rf "$folder"
+    else
+      drop_objects "$folder"
+    fi
+  fi
 }
 
 for test in "${tests[@]}"; do
@@ -263,6 +309,15 @@ for test in "${tests[@]}"; do
   [ -n "$shared_build" ] && [ "$test" = "${tests[0]}" ] && wait
 done
 wait
+
+# The shared copy is kept without its objects when a test failed there
+if [ -n "$shared_build" ]; then
+  if grep -qsv "^pass " "$baseline"/*.result; then
+    drop_objects "$baseline/shared"
+  else
+    rm -rf "$baseline/shared"
+  fi
+fi
 
 declare -A test_ok test_limit
 build_seconds=0
@@ -378,7 +433,8 @@ prove_mutant() {
 }
 
 mutant_one() {
-  local id=$1 test=${row_test[$1]} folder=$work/$1 start result status proof
+  local id=$1 test=${row_test[$1]} folder=$work/$1 start result status proof=none tool
+  rm -rf "$folder"
   make_copy "$folder/source"
   apply_mutant "$folder/source" "$id"
   status=$?
@@ -394,12 +450,23 @@ mutant_one() {
       pass) result=survived ;;
     esac
   fi
-  rm -f "$folder/proof"
-  if [ "$result" = survived ] && [ -n "$(proof_tool "$id")" ]; then
+  tool=$(proof_tool "$id")
+  if [ "$result" = survived ] && [ -n "$tool" ]; then
     proof=$(prove_mutant "$id")
     echo "$proof" >"$folder/proof"
   fi
   echo "$result $(($(date +%s) - start))" >"$folder/result"
+  # Only the logs stay once the outcome is known. A proof that did not pass
+  # keeps its folder, which holds no simulator build.
+  case "$result" in
+    killed | survived)
+      rm -rf "$folder/source"
+      [ "$proof" = proved ] && rm -rf "${folder:?}/$tool"
+      ;;
+    *)
+      drop_objects "$folder/source"
+      ;;
+  esac
   printf 'mutant %s %s:%s %s %s\n' "$id" "${row_file[$id]}" "${row_line[$id]}" "$test" "${result//_/ }"
 }
 
@@ -408,6 +475,14 @@ for id in "${ids[@]}"; do
   mutant_one "$id" &
 done
 wait
+
+if [ "${OBJCACHE:-}" = ccache ]; then
+  ccache --print-stats 2>/dev/null | awk -F'\t' '
+    $1 == "direct_cache_hit" || $1 == "preprocessed_cache_hit" { hits += $2 }
+    $1 == "cache_miss" { misses = $2 }
+    END { printf "mutants: ccache %d hits, %d misses\n", hits, misses }'
+  rm -rf "$cache"
+fi
 
 # -----------------------------------------------------------------------------
 # Summary
