@@ -7,7 +7,7 @@ Fusilier-PF jet and missing-energy engine test plan
 Verification design
 ===================
 
-Every top-level test drives ``fu_jet_top`` from the SystemVerilog testbench in ``dv/jet/tb``. Region drivers play the words of the REGIONS region links, an APB host runs the test's register transfers and resets, a monitor collects the result link, and a logger writes every input word, APB transfer, reset edge, output word and irq change. The scenario of a test is written by ``dv/jet/gen_jet_cases.py`` from its definition in ``dv/tests/cases/jet`` and the recipe that the definition names, so a test is fixed by its recipe and seed. The recipes live in ``dv/jet/recipes_jet.py`` (algorithm), ``recipes_jet_errors.py`` (framing and input errors), ``recipes_jet_control.py`` (configuration, registers and reset) and ``recipes_jet_edges.py`` (edge timing).
+Every top-level test drives ``fu_jet_top`` from the SystemVerilog testbench in ``dv/jet/tb``. Region drivers play the words of the REGIONS region links, an APB host runs the test's register transfers and resets, a monitor collects the result link, and a logger writes every input word, APB transfer, reset edge, output word and irq change. The scenario of a test is written by ``dv/jet/gen_jet_cases.py`` from its definition in ``dv/tests/cases/jet`` and the recipe that the definition names, so a test is fixed by its recipe and seed. The recipes live in ``dv/jet/recipes_jet.py`` (algorithm), ``recipes_jet_errors.py`` (framing and input errors), ``recipes_jet_control.py`` (configuration, registers and reset), ``recipes_jet_edges.py`` (edge timing) and ``recipes_jet_regs.py`` (the register header program).
 
 The checker ``dv/jet/model/fu_jet_check.py`` replays the log through the bit-exact model ``dv/jet/model/fu_jet_model.py``, which is written from the interface datasheet. It compares every output word in its cycle, every APB read and error response and the irq level with the model. A test passes when every comparison matches and the numbers of emitted and discarded events are those that the test expects.
 
@@ -232,6 +232,9 @@ The tests below cover the register map, the sticky bits, the interrupt and reset
    * - jet_registers
      - Reset values, strobes, read-only and unmapped addresses, the CONE_R2 and PHI_OFFSET checks and PSLVERR of every register
      - Every register read and written with every strobe pattern, values outside the checked ranges, and writes while a commit is pending
+   * - jet_regs_header
+     - The software register header against the register map: every address, field position, reset value, access rule, value check and error bit that the header gives, at the build's REGIONS and KEPT
+     - The transfers printed by ``dv/jet/regs_header.c``, built with gcc against ``sw/fu_jet_regs.h`` and the build's sizes, three cycles apart from the first cycle after reset, each expected response first compared with the model
    * - jet_sticky_irq
      - Each sticky bit set at its edge and cleared, interrupt masks, and a clear and a set with one edge
      - Two rounds of one event per sticky bit, with a STICKY write at the set edge in the first round and one edge before or after it in the second, IRQ_ENABLE changed in between
