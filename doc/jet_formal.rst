@@ -7,11 +7,11 @@ Fusilier-PF jet and missing-energy engine formal proofs
 Method
 ======
 
-The formal proofs of the jet and missing-energy engine cover four places where a fault would not show in the schedule: the ownership of the four store banks between the store stage and the readers, the framing of the result link, the order rule of one merge node of the seed tree, and the staging and commit rule of the register file. Each proof is a SymbiYosys job in ``dv/jet/formal``. Its harness instantiates the unit, drives every input that the neighbouring units or the APB requester drive as a free input under the assumptions listed with the proof, and states each property as an immediate assertion. Yosys reads the RTL and the harness through ``read_slang``, and the harness reads unit internals by hierarchical name.
+The formal proofs of the jet and missing-energy engine cover six places where a fault would not show in the schedule. They are the ownership of the four store banks between the store stage and the readers, the framing of the result link, the order rule of one merge node of the seed tree, the refill of every node of the seed tree within fu_jet_seed, the hold of the event descriptor between starts, and the staging and commit rule of the register file. Each proof is a SymbiYosys job in ``dv/jet/formal``. Its harness instantiates the unit, drives every input that the neighbouring units or the APB requester drive as a free input under the assumptions listed with the proof, and states each property as an immediate assertion. Yosys reads the RTL and the harness through ``read_slang``, and the harness reads unit internals by hierarchical name.
 
 A proof runs in prove mode with abc pdr, which shows that the properties hold in every reachable state with no bound, or in cover mode with smtbmc and yices, which shows that every cover point is reached within the stated depth from reset. The cover runs show that the states the properties speak about occur, so that no proof passes because its assumptions exclude them.
 
-``dv/formal/run_formal.sh <build> dv/jet/formal`` runs every ``.sby`` file of the folder, the deepest first, prints one line per proof with its mode, bound, engine, result and run time, and ends with ``formal: N passed, M failed``. A proof that fails, errors, ends undecided or passes its time limit of 1,800 s (``FORMAL_TIMEOUT``) counts as failed, and so does a cover point that is not reached. ``make jet-formal`` runs it with JOBS proofs at a time. The times in the tables come from one earlier run of ``FORMAL_JOBS=2 bash dv/formal/run_formal.sh <build> dv/jet/formal`` on a machine of 8 cores shared with a layout, syntheses and other proofs, 122 s of wall time in all. They vary with the machine and its load.
+``dv/formal/run_formal.sh <build> dv/jet/formal`` runs every ``.sby`` file of the folder, the deepest first, prints one line per proof with its mode, bound, engine, result and run time, and ends with ``formal: N passed, M failed``. A proof that fails, errors, ends undecided or passes its time limit of 1,800 s (``FORMAL_TIMEOUT``) counts as failed, and so does a cover point that is not reached. ``make jet-formal`` runs it with JOBS proofs at a time. The times in the tables come from one earlier run of ``FORMAL_JOBS=2 bash dv/formal/run_formal.sh <build> dv/jet/formal`` on a machine of 8 cores shared with a layout and other builds, 243 s of wall time in all. They vary with the machine and its load.
 
 Store bank ownership
 ====================
@@ -231,6 +231,96 @@ The inputs keep the stream rules of the leaves and of the nodes below. An input 
      - all reached by step 6
      - 2 s
 
+Seed tree refill
+================
+
+Harness
+-------
+
+``fu_formal_jet_seed_tree`` instantiates ``fu_jet_seed`` as it is built, with its region leaves, its merge tree and the consumer at the root, at REGIONS = 18 with KEPT = 8 and at REGIONS = 3 with KEPT = 1. The tree at 18 regions has every kind of node of the default size. It has a node without register over two leaves, a registered node over two such nodes, a node without register over two registered nodes, and a registered root over a registered node and a node without register. No smaller size has all four. KEPT does not change fu_jet_seed. The proof at 3 regions runs at the size of the bank ownership proof that discharges one of its assumptions.
+
+The store words are free in every cycle, so every key order is included, and so are words that the stores cannot give. The kept counts are free 4-bit values under the rule below, which includes every count from 0 to 15. ``in_event_start`` is free after reset, which includes starts less than 63 cycles apart, and ``rst_n`` is free after a reset in the first cycle. The cone units and the seed slots do not drive the tree and drop out of the proof.
+
+Environment
+-----------
+
+The assumptions of the seed tree proof are listed below with the place where each is shown. The rules on the descriptor and on the counts are both needed. A count or a mask that changes while the merge runs can turn an ended leaf into one that waits for a read under a registered head, and the node above can then be popped while that input has no head.
+
+.. list-table:: Assumptions of the seed tree proof
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Assumption
+     - Where it is discharged
+   * - Reset in the first cycle, then ``rst_n`` free
+     - No further constraint
+   * - The bank and the region enable mask of ``in_event_descriptor`` change only into a cycle in which ``in_event_start`` is high
+     - ``a_descriptor_hold`` of the descriptor proof below, at REGIONS = 18 and 3
+   * - For 62 cycles after ``in_event_start``, while no new start comes, the kept count of the descriptor's bank stays as it was in the start cycle on every region that the descriptor enables
+     - ``a_owned_count_holds`` of the bank ownership proof with ``a_start_after_accept`` and ``a_descriptor_bank``. The start comes in C + 4 with the bank of its event, which is owned from C + 4 through C + 146. That proof holds at REGIONS = 2 and 3, so at 18 regions this assumption rests on the bank checker in simulation
+
+``fu_formal_jet_descriptor`` instantiates ``fu_jet_in`` alone at REGIONS = 18 with KEPT = 8 and at REGIONS = 3 with KEPT = 1. Every input is free, the register file outputs included, so the hold needs neither the commit rule nor the spacing of accepts.
+
+Properties
+----------
+
+The properties of the seed tree and descriptor proofs are listed below. The seed tree properties hold for every node of the tree at both sizes.
+
+.. list-table:: Seed tree and descriptor proofs
+   :header-rows: 1
+   :widths: 40 12 14 10 8 8
+
+   * - Property
+     - Harness
+     - Method
+     - Depth
+     - Result
+     - Time
+   * - ``a_pop_loads``: a registered node that is popped in a cycle without a clear loads its next head in that cycle. The arm of ``fu_jet_seed_node`` that empties a popped head without a load is therefore never taken inside ``fu_jet_seed``.
+     - fu_formal_jet_seed_tree
+     - prove, abc pdr, 18 and 3 regions
+     - unbounded
+     - pass
+     - 66 s at 18 regions, 3 s at 3 regions
+   * - ``a_root_ready``: the root holds a head in every cycle from FIRST_CANDIDATE_PHASE to the end of the merge, so the consumer takes one candidate a cycle.
+     - fu_formal_jet_seed_tree
+     - prove, abc pdr, 18 and 3 regions
+     - unbounded
+     - pass
+     - as above
+   * - ``a_pop_inputs_valid``, ``a_root_pop_valid``: every node, with or without register, is popped only while both its inputs hold a head, and the root only while it holds one.
+     - fu_formal_jet_seed_tree
+     - prove, abc pdr, 18 and 3 regions
+     - unbounded
+     - pass
+     - as above
+   * - ``a_head_inputs_valid``, ``a_phase_age``, ``a_leaf_read_open``: a registered node that holds a head has heads on both inputs, the event phase of fu_jet_seed equals the cycles since ``in_event_start`` while the merge runs, and a leaf holds a candidate only once its reads are open. They make the proof inductive.
+     - fu_formal_jet_seed_tree
+     - prove, abc pdr, 18 and 3 regions
+     - unbounded
+     - pass
+     - as above
+   * - Cover points: for every registered node a pop that loads a real head and a cycle of the merge in which its left input waits for a read, and for every leaf a pop with a read of its next position and a pop of its last candidate.
+     - fu_formal_jet_seed_tree
+     - cover, smtbmc yices, 18 regions
+     - 12
+     - all 48 reached by step 10
+     - 47 s
+   * - ``a_descriptor_hold``: the bank and the region enable mask of ``in_event_descriptor`` change only into a cycle of ``in_event_start``.
+     - fu_formal_jet_descriptor
+     - prove, abc pdr, 18 and 3 regions
+     - unbounded
+     - pass
+     - 6 s at 18 regions, 2 s at 3 regions
+   * - Cover point: a descriptor whose mask changes in a start cycle.
+     - fu_formal_jet_descriptor
+     - cover, smtbmc yices, 3 regions
+     - 12
+     - reached at step 5
+     - 1 s
+
+The arm that the proof rules out would not lose an entry, because the popped head has already gone to the consumer. It would leave the node empty for a cycle, and the root could then miss a cycle of the examination, which ``a_root_ready`` excludes. The order of the tree as a whole is still not proved.
+
 Staging and commit
 ==================
 
@@ -291,12 +381,12 @@ The proofs leave the following to simulation.
 * The merge node proof covers one node. That the tree of nodes gives the examination order of the datasheet follows from the node properties, each node's output keeping the stream rules that its parent assumes, and is not proved. The leaves' stream rules are checked in simulation only, by the merge node checker.
 * The result frame proof checks bit 63 and the jet count of the header. The other fields of the result words are checked against the model in simulation.
 * The staging proof does not cover reads, the sticky bits, the interrupt or the counters, and holds at REGIONS = 2.
-* fu_jet_seed beyond one merge node, fu_jet_cluster, fu_jet_sums and fu_jet_cone have no proof. The RAM macro path of ``fu_ram_1r1w`` (``FU_ASAP7_MACROS``) is in no proof.
+* fu_jet_seed beyond the merge node and the refill of the tree, among it the order of the tree as a whole, fu_jet_cluster, fu_jet_sums and fu_jet_cone have no proof. The RAM macro path of ``fu_ram_1r1w`` (``FU_ASAP7_MACROS``) is in no proof.
 
 Simulation checkers
 ===================
 
-Each proof is restated as concurrent assertions in a checker of ``dv/jet/formal`` that binds into the design, with the models of its harness. The bank checker is bound into fu_jet_top and reads fu_jet_in and the stores by name. It keeps its own registers of the values of the cycle before and of each check that spans an edge, and states those checks with ``|->`` on the registered condition, because ``$stable`` and ``|=>`` on signals read by hierarchical name gave false failures in Verilator 5.052. The merge node checker is bound into every node of the tree and checks the input stream rules as assertions, and it checks exactly-once delivery by keeping the entry taken into a registered node until it leaves. The result frame checker states the last word with a sequence (``sums_done |-> ##14 jet_tlast``), and the staging checker the copy with ``$past``.
+Each proof is restated as concurrent assertions in a checker of ``dv/jet/formal`` that binds into the design, with the models of its harness. The bank checker is bound into fu_jet_top and reads fu_jet_in and the stores by name. It keeps its own registers of the values of the cycle before and of each check that spans an edge, and states those checks with ``|->`` on the registered condition, because ``$stable`` and ``|=>`` on signals declared in generate blocks give false results in Verilator 5.052. The merge node checker is bound into every node of the tree and checks the input stream rules as assertions, and it checks exactly-once delivery by keeping the entry taken into a registered node until it leaves. The result frame checker states the last word with a sequence (``sums_done |-> ##14 jet_tlast``), and the staging checker the copy with ``$past``.
 
 .. list-table:: Concurrent checkers
    :header-rows: 1
@@ -317,6 +407,12 @@ Each proof is restated as concurrent assertions in a checker of ``dv/jet/formal`
    * - fu_formal_jet_csr_sva.sv
      - fu_jet_csr
      - The staging and commit proof at the full region count, with the APB rules and the event count of its environment.
+   * - fu_formal_jet_seed_tree_sva.sv
+     - fu_jet_seed
+     - The pop and head rules of the seed tree refill proof, ``a_pop_inputs_valid`` and ``a_head_inputs_valid``, in every node at the build's size.
+   * - fu_formal_jet_descriptor_sva.sv
+     - fu_jet_in
+     - The descriptor hold proof.
 
-``dv/jet/run_test.sh`` binds only the checkers of ``dv/jet/checkers`` by default, so the run below named the files in ``JET_CHECKERS``. With the four checkers above bound next to those of ``dv/jet/checkers``, except ``fu_jet_cluster_checker.sv``, which did not build against the RTL of the time, the 50 tests of ``dv/jet/tests.list`` ran at REGIONS = 18 and KEPT = 8 without an assertion failure and passed the model check.
+``dv/jet/run_test.sh`` and the coverage build bind every checker of ``dv/jet/checkers`` and every ``*_sva.sv`` of ``dv/jet/formal`` by default. Before that default, a run named the files in ``JET_CHECKERS``. With the four checkers above that existed then bound next to those of ``dv/jet/checkers``, except ``fu_jet_cluster_checker.sv``, which did not build against the RTL of the time, the 50 tests of ``dv/jet/tests.list`` ran at REGIONS = 18 and KEPT = 8 without an assertion failure and passed the model check.
 

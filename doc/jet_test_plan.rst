@@ -303,7 +303,7 @@ The run passes when every one of at least 10,000 events is bit-exact, the close 
 Formal proofs
 =============
 
-``dv/jet/formal`` holds the SymbiYosys tasks below, proofs by PDR at small sizes and cover tasks of their harnesses, which ``make jet-formal`` runs. doc/jet_formal.rst gives each property, its assumptions, depth, result and run time. The properties of the harnesses are also written as concurrent SVA in the ``*_sva.sv`` files of the same folder, which ``dv/jet/run_test.sh`` and the coverage build bind in every top-level test beside the checkers of ``dv/jet/checkers``.
+``dv/jet/formal`` holds the SymbiYosys tasks below, proofs by PDR, most at small sizes, and cover tasks of their harnesses, which ``make jet-formal`` runs. doc/jet_formal.rst gives each property, its assumptions, depth, result and run time. The properties of the harnesses are also written as concurrent SVA in the ``*_sva.sv`` files of the same folder, which ``dv/jet/run_test.sh`` and the coverage build bind in every top-level test beside the checkers of ``dv/jet/checkers``.
 
 ========================================= =========================================================================
 Task                                      Content
@@ -320,6 +320,12 @@ fu_jet_out_cover.sby                      Cover points of the result frame harne
 fu_jet_seed_node.sby                      Merge node order and every entry leaving once, registered head
 fu_jet_seed_node_direct.sby               The same with the direct head
 fu_jet_seed_node_cover.sby                Cover points of the merge node harness, depth 16
+fu_jet_seed_tree.sby                      Refill of every node of the seed tree inside fu_jet_seed at REGIONS 18
+fu_jet_seed_tree_regions3.sby             The same at REGIONS 3
+fu_jet_seed_tree_cover.sby                Cover points of the seed tree harness, depth 12
+fu_jet_descriptor.sby                     Hold of the event descriptor's bank and mask between starts at REGIONS 18
+fu_jet_descriptor_regions3.sby            The same at REGIONS 3
+fu_jet_descriptor_cover.sby               Cover point of the descriptor harness, depth 12
 ========================================= =========================================================================
 
 Bound checkers
@@ -453,6 +459,8 @@ Exclusions
      - Each is called only in localparams, parameter overrides, generate loop bounds or other constant functions, so it runs at elaboration and never in simulation
    * - The inner ``default`` arms of the five full groups of ``fu_jet_trig_table.v``
      - Each of these inner cases lists all 32 values of its 5-bit selector, so its default is unreachable
+   * - The pop without a load in the registered head of ``fu_jet_seed_node.v``, the ``else if (node_pop)`` arm with its line and the ``else`` arm that shares its branch point
+     - Inside ``fu_jet_seed`` a registered node is popped only while both its inputs hold a head, so every pop loads, as ``fu_jet_seed_tree.sby`` proves at 18 and 3 regions. The ``else`` arm is covered and is excluded only because it shares that branch point
 
 Figures
 -------
@@ -480,7 +488,7 @@ The figures below were measured by ``FU_COVERAGE_JOBS=2 bash dv/coverage/run_cov
      - 74
      - 100 %
 
-The one arm left uncovered is the pop without a load in the registered head of ``fu_jet_seed_node.v`` (two lines and one arm), which empties the head when a node is popped while an input has no head. In ``fu_jet_seed_tree`` the root is first popped in FIRST_CANDIDATE_PHASE, after every level below it has loaded, a leaf reads its next position in the cycle it is popped, and a registered node refills in the cycle it is popped, so every pop finds both inputs valid. The arm is therefore not reached inside ``fu_jet_seed``. This is argued from the RTL and not proved, so the arm is not excluded and stays in the figures.
+The pop without a load in the registered head of ``fu_jet_seed_node.v`` empties the head when a node is popped while an input has no head. The proof ``fu_jet_seed_tree.sby`` of ``make jet-formal`` shows that inside ``fu_jet_seed`` every pop finds both inputs with a head, at REGIONS 18 and 3, so the arm is excluded. One assumption of that proof, that the kept counts of an event's bank hold while the merge runs, rests at 18 regions on the bank checker in simulation, because the bank proof runs at 2 and 3 regions.
 
 The default arms of the last group of ``fu_jet_trig_table.v`` and of its outer case are hit, although no kept candidate or jet can select them. Their indices need a phi of 1,440 or more at the lane's table stage. Every kept candidate and every jet has a phi below 1,440, so such a value can only reach a lane that carries no candidate, from a store read register that still holds its random initial value of the simulation. The lane's products are not added in those cycles.
 
