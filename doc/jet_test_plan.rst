@@ -233,8 +233,8 @@ The tests below cover the register map, the sticky bits, the interrupt and reset
      - Reset values, strobes, read-only and unmapped addresses, the CONE_R2 and PHI_OFFSET checks and PSLVERR of every register
      - Every register read and written with every strobe pattern, values outside the checked ranges, and writes while a commit is pending
    * - jet_regs_header
-     - The software register header against the register map: every address, field position, reset value, access rule, value check and error bit that the header gives, at the build's REGIONS and KEPT
-     - The transfers printed by ``dv/jet/regs_header.c``, built with gcc against ``sw/fu_jet_regs.h`` and the build's sizes, three cycles apart from the first cycle after reset, each expected response first compared with the model
+     - The software register header against the register map: every address, field position, reset value, access rule, value check and error bit that the header gives, at the build's REGIONS and KEPT, with the LAST_EVENT, LAST_MET and LAST_HT fields and STATUS.FILL_BANK read at values other than zero
+     - The transfers and events printed by ``dv/jet/regs_header.c``, built with gcc against ``sw/fu_jet_regs.h`` and the build's sizes, with transfers three cycles apart from the first cycle after reset. Three accepted events of known content follow the register sweeps. The first has one jet with MET and HT above 32,767, the second two jets with a MET angle above 1,023 that flag RANGE, ORDER and SATURATE, and the third up to eight jets. After each event the program reads LAST_EVENT, LAST_MET, LAST_HT, STATUS, the counters and STICKY, and builds each expected value with the header's shifts and masks. Each expected response is first compared with the model
    * - jet_sticky_irq
      - Each sticky bit set at its edge and cleared, interrupt masks, and a clear and a set with one edge
      - Two rounds of one event per sticky bit, with a STICKY write at the set edge in the first round and one edge before or after it in the second, IRQ_ENABLE changed in between

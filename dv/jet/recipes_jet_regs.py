@@ -8,7 +8,7 @@ import subprocess
 import sys
 import tempfile
 
-from gen_jet_cases import RELEASE_EDGES, RESET_CYCLES
+from gen_jet_cases import LATENCY, RELEASE_EDGES, RESET_CYCLES, candidate
 
 HERE = pathlib.Path(__file__).resolve().parent
 REPOSITORY = HERE.parent.parent
@@ -73,6 +73,40 @@ def parse_line(tokens):
 
 
 # -----------------------------------------------------------------------------
+# Events
+# -----------------------------------------------------------------------------
+def parse_event(tokens, regions):
+    """(event ID, [(region, pt, eta, phi, reserved)]) of an EVENT line, or None when not understood."""
+    if len(tokens) < 3:
+        return None
+    event_id = hex_field(tokens, 1, 0xFFFF)
+    try:
+        count = int(tokens[2])
+        numbers = [int(token) for token in tokens[3:]]
+    except ValueError:
+        return None
+    if event_id is None or count < 1 or len(numbers) != 5 * count:
+        return None
+    words = [tuple(numbers[5 * index:5 * index + 5]) for index in range(count)]
+    for region, pt, eta, phi, reserved in words:
+        if not (0 <= region < regions and 0 <= pt <= 0xFFFF and -511 <= eta <= 511 and -511 <= phi <= 511
+                and 0 <= reserved < 1 << 10):
+            return None
+    return event_id, words
+
+
+def header_event(s, event_id, words):
+    """One accepted event with a frame on every region, closing 63 cycles after
+    the next transfer slot. The transfers after it follow its output."""
+    frames = [[] for _ in range(s.regions)]
+    for region, pt, eta, phi, reserved in words:
+        frames[region].append(candidate(pt, eta, phi, kind=0, rng=s.rng, reserved=reserved))
+    s.last_close = s.apb_cursor
+    _, close = s.event(frames, event_id=event_id)
+    s.apb_cursor = close + LATENCY + 6
+
+
+# -----------------------------------------------------------------------------
 # Model replay
 # -----------------------------------------------------------------------------
 def check_with_model(s, expectations):
@@ -84,11 +118,15 @@ def check_with_model(s, expectations):
     from fu_jet_model import JetModel, Sizes
 
     model = JetModel(Sizes(regions=s.regions, kept=s.kept))
+    words = {}
+    for region, beats in s.beats.items():
+        for cycle, data, last in beats:
+            words.setdefault(cycle, {})[region] = (data, last)
     transfers = {cycle: (kind == "W", address, data, strobes) for cycle, kind, address, data, strobes in s.apb}
     mismatches = []
     for cycle in range(max(transfers) + 2):
         rst_n = 0 if cycle < RESET_CYCLES else 1
-        _, _, expect = model.step(cycle, rst_n, {}, transfers.get(cycle))
+        _, _, expect = model.step(cycle, rst_n, words.get(cycle, {}), transfers.get(cycle))
         if cycle not in expectations:
             continue
         text, error, data = expectations[cycle]
@@ -110,17 +148,28 @@ def check_with_model(s, expectations):
 # Recipe
 # -----------------------------------------------------------------------------
 def recipe_regs_header(s):
-    """The transfers of regs_header.c three cycles apart from the first cycle after reset."""
+    """The transfers of regs_header.c three cycles apart from the first cycle
+    after reset, and the events of its EVENT lines."""
     s.apb_cursor = RESET_CYCLES + RELEASE_EDGES + 2
     expectations = {}
+    events = 0
     for tokens in header_program(s.regions, s.kept):
         text = " ".join(tokens)
+        if tokens[0] == "EVENT":
+            event = parse_event(tokens, s.regions)
+            if event is None:
+                raise SystemExit("error: regs_header line not understood: %s" % text)
+            header_event(s, *event)
+            events += 1
+            continue
         parsed = parse_line(tokens)
         if parsed is None:
             raise SystemExit("error: regs_header line not understood: %s" % text)
         write, address, data, strobes, error, expected = parsed
         cycle = s.write_next(address, data, strobes) if write else s.read_next(address)
         expectations[cycle] = (text, error, expected)
+    if events == 0:
+        raise SystemExit("error: regs_header asked for no events")
     check_with_model(s, expectations)
 
 

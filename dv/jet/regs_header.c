@@ -8,7 +8,9 @@
 #include "fu_jet_regs.h"
 
 /* W address data strobes [ERR], R address expected and R address ERR, one
- * transfer per line, each sampled three cycles after the one before. */
+ * transfer per line, each sampled three cycles after the one before, and
+ * EVENT id words followed by region pt eta phi reserved of each candidate
+ * word, one event per line. */
 #define REGS(name) FU_JET_##name
 #define REGS_PREFIX "FU_JET_"
 #include "../model/fu_regs_scenario.h"
@@ -408,6 +410,207 @@ static void sweep_commit(void) {
   check_copy(1, reset_values);
 }
 
+/* -----------------------------------------------------------------------------
+ * Events
+ * ----------------------------------------------------------------------------- */
+/* A candidate word of type 0 in region-local coordinates. A reserved value
+ * other than zero makes the word out of range. */
+struct word {
+  unsigned region;
+  unsigned pt;
+  int      eta;
+  int      phi;
+  unsigned reserved;
+};
+
+#define CORDIC_STEPS 12
+#define CORDIC_GAIN  39797LL
+#define CORDIC_SHIFT 20
+#define VECTOR_SHIFT 11
+#define ANGLE_SHIFT  6
+#define PHI_STEPS    1440
+#define PHI_HALF     720
+#define PHI_QUADRANT 360
+#define PT_LIMIT     65535u
+#define TRIG_ONE     32768
+
+static const long long cordic_angles[CORDIC_STEPS] = {11520, 6801, 3593, 1824, 916, 458, 229, 115, 57, 29, 14, 7};
+
+/* floor(value / 2^shift) */
+static long long floor_shift(long long value, unsigned shift) {
+  return value >= 0 ? value >> shift : -((-value + (1LL << shift) - 1) >> shift);
+}
+
+/* Only the quadrant axes, where every TRIG entry used is 0 or 32,768 */
+static void axis_cos_sin(unsigned phi, long long *cosine, long long *sine) {
+  static const long long cosines[4] = {TRIG_ONE, 0, -TRIG_ONE, 0};
+  static const long long sines[4] = {0, TRIG_ONE, 0, -TRIG_ONE};
+  require(phi % PHI_QUADRANT == 0 && phi < PHI_STEPS, "event candidate off a quadrant axis");
+  *cosine = cosines[phi / PHI_QUADRANT % 4u];
+  *sine = sines[phi / PHI_QUADRANT % 4u];
+}
+
+/* Magnitude and angle of (X, Y) by the datasheet's CORDIC. The components of
+ * these events lie far inside the clamp. */
+static int cordic(long long vector_x, long long vector_y, unsigned *magnitude, unsigned *angle) {
+  long long x = vector_x < 0 ? -vector_x : vector_x;
+  long long y = vector_y < 0 ? -vector_y : vector_y;
+  long long z = 0;
+  long long first;
+
+  if (vector_x == 0 && vector_y == 0) {
+    *magnitude = 0;
+    *angle = 0;
+    return 0;
+  }
+  for (unsigned step = 0; step < CORDIC_STEPS; step++) {
+    long long next_x = y >= 0 ? x + floor_shift(y, step) : x - floor_shift(y, step);
+    long long next_y = y >= 0 ? y - floor_shift(x, step) : y + floor_shift(x, step);
+    z += y >= 0 ? cordic_angles[step] : -cordic_angles[step];
+    x = next_x;
+    y = next_y;
+  }
+  x = (x * CORDIC_GAIN + (1LL << (CORDIC_SHIFT - 1))) >> CORDIC_SHIFT;
+  *magnitude = x > PT_LIMIT ? PT_LIMIT : (unsigned)x;
+  first = floor_shift(z + (1LL << (ANGLE_SHIFT - 1)), ANGLE_SHIFT);
+  first = first < 0 ? 0 : first > PHI_QUADRANT ? PHI_QUADRANT : first;
+  if (vector_x >= 0 && vector_y >= 0) *angle = (unsigned)first;
+  else if (vector_x < 0 && vector_y >= 0) *angle = (unsigned)(PHI_HALF - first);
+  else if (vector_x < 0) *angle = (unsigned)(PHI_HALF + first);
+  else *angle = (unsigned)((PHI_STEPS - first) % PHI_STEPS);
+  return x > PT_LIMIT;
+}
+
+/* Region offsets are zero, so a kept candidate's phi_g is its phi mod 1,440
+ * and its eta_g its eta. Any two kept candidates lie at least 128 steps apart
+ * in eta or in phi, beyond every cone, so each one is a seed and the only constituent of its
+ * own jet, and every jet passes the reset HT_JET_PT_MIN and HT_ETA_MAX. Out
+ * of range words count for RANGE and ORDER only. SATURATE comes from HT, the
+ * scalar sum or the MET magnitude. Returns the event flags and sets the
+ * three LAST registers as the event leaves them. */
+static unsigned event_registers(unsigned event_id, const struct word *words, unsigned count, unsigned *last_event,
+                                unsigned *last_met, unsigned *last_ht) {
+  unsigned  flags = 0;
+  unsigned  jets = 0;
+  unsigned  ht = 0;
+  unsigned  scalar = 0;
+  long long sum_x = 0;
+  long long sum_y = 0;
+  unsigned  magnitude;
+  unsigned  angle;
+  int       saturated;
+  unsigned  previous[REGIONS];
+  unsigned  received[REGIONS] = {0};
+  unsigned  kept[REGIONS] = {0};
+
+  for (unsigned index = 0; index < count; index++) {
+    const struct word *word = &words[index];
+    unsigned           phi = (unsigned)((word->phi % PHI_STEPS + PHI_STEPS) % PHI_STEPS);
+    long long          cosine;
+    long long          sine;
+
+    require(word->region < REGIONS, "event region");
+    if (received[word->region]++ > 0 && word->pt > previous[word->region]) {
+      flags |= FU_JET_ERROR_BIT(FU_JET_ERROR_ORDER);
+    }
+    previous[word->region] = word->pt;
+    if (word->reserved != 0) {
+      flags |= FU_JET_ERROR_BIT(FU_JET_ERROR_RANGE);
+      continue;
+    }
+    require(++kept[word->region] <= KEPT, "event kept candidates of a region");
+    require(word->pt >= FU_JET_SEED_PT_MIN_RESET && word->pt >= FU_JET_HT_JET_PT_MIN_RESET, "event jet pT");
+    axis_cos_sin(phi, &cosine, &sine);
+    sum_x += (long long)word->pt * cosine;
+    sum_y += (long long)word->pt * sine;
+    jets++;
+    scalar += word->pt;
+  }
+  require(jets <= FU_JET_JETS, "event jets");
+  ht = scalar > PT_LIMIT ? PT_LIMIT : scalar;
+  saturated = cordic(floor_shift(-sum_x, VECTOR_SHIFT), floor_shift(-sum_y, VECTOR_SHIFT), &magnitude, &angle);
+  if (saturated || scalar > PT_LIMIT) flags |= FU_JET_ERROR_BIT(FU_JET_ERROR_SATURATE);
+
+  *last_event = FU_JET_FIELD_PREP(FU_JET_LAST_EVENT_ID, event_id) | FU_JET_FIELD_PREP(FU_JET_LAST_EVENT_JETS, jets) |
+                FU_JET_FIELD_PREP(FU_JET_LAST_EVENT_FLAGS, flags);
+  *last_met = FU_JET_FIELD_PREP(FU_JET_LAST_MET_MET, magnitude) | FU_JET_FIELD_PREP(FU_JET_LAST_MET_ANGLE, angle);
+  *last_ht = FU_JET_FIELD_PREP(FU_JET_LAST_HT_HT, ht);
+  require(FU_JET_FIELD_GET(FU_JET_LAST_EVENT_ID, *last_event) == event_id, "LAST_EVENT ID round trip");
+  require(FU_JET_FIELD_GET(FU_JET_LAST_EVENT_JETS, *last_event) == jets, "LAST_EVENT jets round trip");
+  require(FU_JET_FIELD_GET(FU_JET_LAST_EVENT_FLAGS, *last_event) == flags, "LAST_EVENT flags round trip");
+  require(FU_JET_FIELD_GET(FU_JET_LAST_MET_MET, *last_met) == magnitude, "LAST_MET MET round trip");
+  require(FU_JET_FIELD_GET(FU_JET_LAST_MET_ANGLE, *last_met) == angle, "LAST_MET angle round trip");
+  require(FU_JET_FIELD_GET(FU_JET_LAST_HT_HT, *last_ht) == ht, "LAST_HT round trip");
+  return flags;
+}
+
+static void event_line(unsigned event_id, const struct word *words, unsigned count) {
+  printf("EVENT %04x %u", event_id, count);
+  for (unsigned index = 0; index < count; index++) {
+    printf(" %u %u %d %d %u", words[index].region, words[index].pt, words[index].eta, words[index].phi,
+           words[index].reserved);
+  }
+  printf("\n");
+}
+
+/* Each EVENT line asks for one accepted event, with empty frames on the
+ * other regions, that closes 63 cycles after the slot of the next transfer,
+ * and the transfers after it follow its output. The first event has one jet
+ * at phi_g 1,080, so MET points at 360, with MET and HT above 32,767. The
+ * second has jets at phi_g 0 and 360, the larger one at 360 and at full
+ * scale, so the MET angle lies above 1,023 and the sums saturate, and an
+ * out-of-range word of higher pT, so it flags RANGE, ORDER and SATURATE. The
+ * third has up to eight jets at phi_g 0, 128 eta steps apart, as many as
+ * REGIONS x KEPT allows. FILL_BANK is 1, 2, then 3. */
+static void sweep_events(void) {
+  const struct word first[] = {{REGIONS - 1u, 45620u, 0, -360, 0u}};
+  const struct word second[] = {{0u, 200u, 3, 0, 0u}, {0u, 201u, 0, 0, 1u}, {REGIONS - 1u, PT_LIMIT, -5, 360, 0u}};
+  struct word       third[8];
+  const unsigned    third_count = REGIONS * KEPT < COUNT(third) ? REGIONS * KEPT : COUNT(third);
+  const struct {
+    unsigned           event_id;
+    const struct word *words;
+    unsigned           count;
+  } events[] = {{0x9E37u, first, COUNT(first)}, {0x5AC1u, second, COUNT(second)}, {0x0F00u, third, third_count}};
+  unsigned sticky = 0;
+  unsigned last_event;
+  unsigned last_met;
+  unsigned last_ht;
+
+  for (unsigned index = 0; index < COUNT(third); index++) {
+    third[index] = (struct word){index % REGIONS, 1000u - 50u * index, 128 * (int)index - 448, 0, 0u};
+  }
+  write_reg(FU_JET_CONTROL, FU_JET_CONTROL_ENABLE_MASK, 0xF);
+  read_check(FU_JET_CONTROL, FU_JET_CONTROL_ENABLE_MASK);
+  read_check(FU_JET_STATUS, FU_JET_STATUS_EMPTY_MASK | FU_JET_FIELD_PREP(FU_JET_STATUS_FILL_BANK, 0u));
+  for (unsigned index = 0; index < COUNT(events); index++) {
+    unsigned bank = (index + 1u) % 4u;
+    event_line(events[index].event_id, events[index].words, events[index].count);
+    sticky |= event_registers(events[index].event_id, events[index].words, events[index].count, &last_event,
+                              &last_met, &last_ht);
+    read_check(FU_JET_LAST_EVENT, last_event);
+    read_check(FU_JET_LAST_MET, last_met);
+    read_check(FU_JET_LAST_HT, last_ht);
+    read_check(FU_JET_STATUS, FU_JET_STATUS_EMPTY_MASK | FU_JET_FIELD_PREP(FU_JET_STATUS_FILL_BANK, bank));
+    require(FU_JET_FIELD_GET(FU_JET_STATUS_FILL_BANK, FU_JET_FIELD_PREP(FU_JET_STATUS_FILL_BANK, bank)) == bank,
+            "STATUS FILL_BANK round trip");
+    read_check(FU_JET_EVENT_COUNT, index + 1u);
+    read_check(FU_JET_DISCARD_COUNT, 0);
+    read_check(FU_JET_STICKY, sticky);
+  }
+  write_reg(FU_JET_STICKY, sticky, 0xF);
+  read_check(FU_JET_STICKY, 0);
+
+  /* FILL_BANK stays where the last accept edge left it */
+  write_reg(FU_JET_CONTROL, 0, 0xF);
+  read_check(FU_JET_CONTROL, 0);
+  read_check(FU_JET_STATUS, FU_JET_STATUS_EMPTY_MASK | FU_JET_STATUS_IDLE_MASK |
+                                FU_JET_FIELD_PREP(FU_JET_STATUS_FILL_BANK, COUNT(events) % 4u));
+  read_check(FU_JET_LAST_EVENT, last_event);
+  read_check(FU_JET_LAST_MET, last_met);
+  read_check(FU_JET_LAST_HT, last_ht);
+}
+
 int main(int argc, char **argv) {
   (void)argv;
   if (argc != 1) {
@@ -451,5 +654,6 @@ int main(int argc, char **argv) {
   for (unsigned region = 0; region < REGIONS; region++) sweep_offset(&region_regs[region]);
   sweep_irq_enable();
   sweep_commit();
+  sweep_events();
   return failures == 0 ? 0 : 1;
 }

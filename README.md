@@ -274,5 +274,5 @@ Jet and missing-energy engine:
 * A frame whose header is on the ports in the first cycle after reset is always discarded, because ENABLE is clear after reset and the earliest write that sets it takes effect with the edge ending R + 2, which discards every frame whose header came in that cycle or before. jet_reset_mid_traffic therefore checks such a frame only for the flags it raises, and checks the first event after each reset with headers from the cycle after the ENABLE edge.
 * Idle cluster lanes look up the cosine table with stale store data, which is never summed but counts towards the table's coverage. The arm of fu_jet_seed_node that a proof shows unreachable inside fu_jet_seed is excluded from coverage, and one assumption of that proof rests at 18 regions on the bank checker in simulation, because the bank proof runs at 2 and 3 regions.
 * The suite runs at the full size and at REGIONS 6, KEPT 4 only. Other legal sizes are linted and elaborated by ``make jet-lint`` and ``make jet-elab`` at those two sizes only, and some were simulated by the unit designers outside CI. At four legal sizes (REGIONS 13 with KEPT 7, 19 with KEPT 5 or 7, 20 with KEPT 7) one region can be read by two cluster lanes in different cycles.
-* jet_regs_header checks the software register header against the design by register transfers only, so the field positions of STATUS.FILL_BANK and of LAST_EVENT, LAST_MET and LAST_HT are read only at their reset value of zero there. A shifted field of those registers in ``sw/fu_jet_regs.h`` is not caught unless it overlaps another field. The vertex finder's header program runs events for this, and the jet engine's does not yet.
+* jet_regs_header reads the LAST_EVENT flags field with bits 1, 4 and 7 set only, and its expected MET comes from a CORDIC in ``dv/jet/regs_header.c`` that meets only two entries of the cosine table. It reads STATUS only while no event is in flight.
 * fu_jet_sums stores about 1,100 bits of jet arrays and CORDIC datapath without reset, each written in every event before it is read.
