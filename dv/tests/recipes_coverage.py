@@ -64,7 +64,7 @@ def recipe_puppi_reciprocal_sweep(builder):
     # The cone edge: 127^2 + 15^2 lies inside the 14-bit cone, 127^2 + 16^2 outside
     pairs = bucket_deltas() + [(127, 15), (127, 16), (127, 127)]
     rng.shuffle(pairs)
-    per_event = min(TRACKS, HADRONIC + EM - 5, KEPT_NEUTRALS)
+    per_event = max(1, min(TRACKS, HADRONIC + EM - 5, KEPT_NEUTRALS))
     for first in range(0, len(pairs), per_event):
         z0 = rng.randint(-100, 100)
         content = {"vertex": primary_vertex(z0), "track": [], "hadronic": [], "em": [], "muon": []}

@@ -75,8 +75,10 @@ def set_vertex_words(builder, event, words, mode=MODE_BARREL):
     event.set_frame("vertex", [header] + list(words))
 
 
-# Neutral spots between the first two rows of grid tracks and below the first
+# Neutral spots between the first two rows of grid tracks and below the first,
+# then between the second and third rows and above the third
 NEUTRAL_SPOTS = [(-120 + 60 * (index % 5), -90 - 60 * (index // 5)) for index in range(10)]
+NEUTRAL_SPOTS += [(-120 + 60 * (index % 5), -30 + 60 * (index // 5)) for index in range(10)]
 
 
 def charged_count(count):
