@@ -202,8 +202,8 @@ Vertex finder:
 | Cells with unit boundaries kept | 50,819 (18 x fu_vtx_hist 23,922, fu_vtx_in 9,966, fu_vtx_peak 6,902, fu_vtx_merge 4,445, fu_vtx_centroid 3,475, fu_vtx_csr 1,556, fu_vtx_out 548) | not judged | vtx-synth |
 | Worst setup slack at 425 MHz, slow corner, before layout | +393.5 ps | 0 or more | vtx-synth |
 | RAM macros | 36 fakeregfile_64x64 | | vtx-synth |
-| Layout of the reduced build (4 of 18 track links), 17,839 cells in the flow's synthesis and 8 macros | all 21,486 signal nets routed, 0 router DRC violations | every net routed, no violation | vtx-pnr |
-| Slack of that layout at 425 MHz, slow (WC) and fast (BC) corners | setup +735.05 ps WC and +1,466.35 ps BC, hold +58.80 ps WC and +26.18 ps BC | 0 or more | vtx-pnr |
+| Layout of the reduced build (4 of 18 track links), 17,476 cells in the flow's synthesis, of which 3,072 flip-flops, and 8 macros | all 20,729 signal nets routed, 0 router DRC violations | every net routed, no violation | vtx-pnr |
+| Slack of that layout at 425 MHz, slow (WC) and fast (BC) corners | setup +636.75 ps WC and +1,487.60 ps BC, hold +50.61 ps WC and +10.56 ps BC | 0 or more | vtx-pnr |
 | Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 876 lines, 100.0% of 448 branch arms, all 53 cover points hit | 90% | vtx-coverage |
 | Formal proofs and covers | 5 of 5 pass: read-modify-write forwarding by induction, bank ownership unbounded at 2 and 5 links, 2 cover runs | | vtx-formal |
 | Mutants | 27 killed, 1 proved equivalent by SymbiYosys (v34), 2 waived with their reasons (v20, v33), 0 not run | every mutant killed or proved equivalent, at most two waived | vtx-mutants |
@@ -255,7 +255,7 @@ Correlator:
 Vertex finder:
 
 * The cell target is met by 97 cells (44,903 against 45,000). Synthesis of unchanged units moves by a few hundred cells between runs when other units change, so a later edit of any unit can take the count over the target again.
-* The layout passes at the reduced size of 4 track links only, and the full size has no layout. It ran on the RTL of the first area rework. The touched bits of fu_vtx_hist stored inverted, the centroid's Booth product, the histogram word by two-bit division steps and the frame tracker's event ID without reset came later, and no layout has seen them, because the correlator's layout had the machine in the session that made them. It took 6,452 s with 4 threads and 8.2 GB at most, 5,117 s of it in detailed routing, with the hold margin of 20 ps.
+* The layout passes at the reduced size of 4 track links only, and the full size has no layout. It ran on the RTL of these results and took 4,634 s with 6 threads and 8.5 GB at most, 2,709 s of it in detailed routing, with the hold margin of 20 ps. The hold slack at the fast corner, +10.56 ps, is positive but below that margin, and why the repair left it there was not examined.
 * The throughput stream has no input errors, discarded events, second reset, register reads or ENABLE changes. Those run only in the shorter top-level tests. Its event drawing repeats the steps of the accuracy run's generator in array form, so a change of one must be made in the other.
 * The accuracy target is loose for this arithmetic. The largest difference from the float model is 0.507 LSB, so the 1 LSB target only catches gross faults, and exactness rests on the bit-exact checks of the suite, the accuracy run and the throughput run. The accuracy run fails when a sample's bit-exact check fails.
 * Line coverage counts only statements, and most of the RTL is continuous assignments, which Verilator does not count, so the 100% says less than it seems. Coverage excludes nine default arms of the generated reciprocal table and two constant functions of the merge tree, with their reasons in dv/vtx/coverage/exclusions.txt. The constant phase function of ``rtl/include/fu_vtx_phase.vh`` runs only at elaboration and is not counted, like every include file.
