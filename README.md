@@ -5,8 +5,8 @@ Fusilier-PF is a set of fixed-latency trigger blocks for a collider trigger ASIC
 | Block | Top level | Status |
 |---|---|---|
 | Particle-flow and PUPPI correlator | fu_top | Complete at the full and the reduced size. Release 1.0 waits for ``make pnr`` and ``make gate`` on the reduced fu_top, which have not passed (see the known issues) |
-| Vertex finder | fu_vtx_top | Complete, with the misses of the known-issues list |
-| Jet and missing-energy engine | fu_jet_top | Built and tested at the full and the reduced size. It misses its cell target and has no layout yet (see the known issues) |
+| Vertex finder | fu_vtx_top | Complete. Every target is met, the layout at the reduced size of 4 track links (see the known issues) |
+| Jet and missing-energy engine | fu_jet_top | Built and tested at the full and the reduced size. It misses its cell target and its reduced-build size, and has no layout yet (see the known issues) |
 
 The correlator works on one detector region. It takes tracks, hadronic clusters, EM clusters, muons and a vertex word on five valid-only AXI4-Stream links, and emits up to 32 PUPPI-weighted candidates per event, sorted by pT, on one AXI4-Stream output. It accepts an event every 63 cycles at 425 MHz and emits each one 296 cycles after its last input word.
 
