@@ -337,7 +337,7 @@ The checkers below are bound to the units in every top-level test, in the covera
 File                            Assertions
 =============================== =========================================================================================
 fu_jet_in_checker.sv            Pending set and close condition, the accept and discard pulses, the take of disabled links with the event's ID, the store stage of fu_jet_in_keep and the frame tracker of fu_jet_in_frame
-fu_jet_store_checker.sv         Bank map and kept counts, the clear of the new fill bank at every accept, write targets and bank ownership by events in flight
+fu_jet_store_checker.sv         Bank map and kept counts, the clear of the new fill bank at every accept, the carry of a frame marked on ``in_store_clear`` in the cycle after an accept, write targets, bank ownership by events in flight, and the read data of both copies against a model of the words written to each logical bank
 fu_jet_seed_checker.sv          Event strobes, seed buffers held until the next seed_done, reads and counts, one root candidate a cycle, and per merge node the order rule, the head rule and nothing lost or duplicated
 fu_jet_cluster_checker.sv       Event ages, cluster copy reads, lane 0 between passes, the accumulators and the results against the datasheet rules
 fu_jet_sums_checker.sv          Schedule, the CORDIC engine, jet order and the scalar results
