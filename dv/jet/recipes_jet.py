@@ -328,6 +328,9 @@ def recipe_phi_wrap(s):
     rng = s.rng
     s.need(s.regions >= 4 and s.regions % 2 == 0 and s.kept >= 2,
            "needs an even REGIONS of at least four, two kept candidates each, so both eta bands cover every phi")
+    s.need(s.regions > 8 or s.kept >= 4,
+           "needs four kept candidates a region at eight regions or fewer, where two regions of an eta band take "
+           "the seven candidates of a jet on the phi wrap")
     s.configure()
     width = s.sector_width
     for index in range(s.parameter("events", 12)):
@@ -476,7 +479,11 @@ def recipe_equal_pt(s):
             eta, phi = rng.randint(-80, 80), rng.randrange(PHI_STEPS)
             reach = [region for region in range(s.regions) if layout.reaches(region, eta, phi)]
             for region in rng.sample(reach, min(len(reach), 4)):
-                layout.add(region, pt, eta + rng.randint(-10, 10), (phi + rng.randint(-10, 10)) % PHI_STEPS)
+                position = eta + rng.randint(-10, 10), (phi + rng.randint(-10, 10)) % PHI_STEPS
+                if not layout.reaches(region, *position):
+                    # the spot lies at the edge of this region's reach
+                    position = eta, phi
+                layout.add(region, pt, *position)
         elif kind == 2:
             # equal pT within one region: position order
             region = rng.randrange(s.regions)
@@ -548,24 +555,38 @@ def recipe_in_flight_seed(s):
 
 def recipe_seed_eleventh(s):
     """Ten seeds, then an eleventh qualifying candidate that makes no seed."""
-    rng = s.rng
     s.need(s.regions * s.kept >= 24 and s.kept >= 2,
            "needs 24 kept candidates, two a region, REGIONS x KEPT is %d" % (s.regions * s.kept))
     s.configure()
     for index in range(s.parameter("events", 10)):
         count = (10, 11, 12, 14, 11)[index % 5]
-        layout = Layout(s)
-        sites = isolated_sites(s, count, spacing=100, **central(s))
-        pts = sorted((rng.randint(20, 1500) for _ in sites), reverse=True)
-        if index % 5 == 4:
-            # the tenth and eleventh have equal pT: the region order decides
-            pts[10] = pts[9]
-        for (eta, phi), pt in zip(sites, pts):
-            layout.add_any(pt, eta, phi)
-            # members of every site, including the sites that make no seed
-            if layout.count() + 2 <= s.regions * s.kept and rng.random() < 0.5:
-                layout.add_any(rng.randint(1, 19), eta + rng.randint(-10, 10), phi)
+        # At small sizes some phi are reached by few regions, which can fill
+        # up, and then the sites are drawn again
+        for _ in range(50):
+            try:
+                layout = eleventh_layout(s, index, count)
+                break
+            except ValueError:
+                pass
+        else:
+            raise ValueError("the sites of event %d do not fit in 50 draws" % index)
         s.event(layout.words())
+
+
+def eleventh_layout(s, index, count):
+    rng = s.rng
+    layout = Layout(s)
+    sites = isolated_sites(s, count, spacing=100, **central(s))
+    pts = sorted((rng.randint(20, 1500) for _ in sites), reverse=True)
+    if index % 5 == 4:
+        # the tenth and eleventh have equal pT: the region order decides
+        pts[10] = pts[9]
+    for (eta, phi), pt in zip(sites, pts):
+        layout.add_any(pt, eta, phi)
+        # members of every site, including the sites that make no seed
+        if layout.count() + 2 <= s.regions * s.kept and rng.random() < 0.5:
+            layout.add_any(rng.randint(1, 19), eta + rng.randint(-10, 10), phi)
+    return layout
 
 
 def limit_event(s, clusters, total, low_from=None, pt_min=20, at_49=None):

@@ -114,6 +114,20 @@ def recipe_framing_at_accept(s):
 # -----------------------------------------------------------------------------
 # Angles at the quadrant edges
 # -----------------------------------------------------------------------------
+def add_beside(s, layout, pt, eta_g, phi_g, later_eta, later_phi):
+    """Adds a candidate away from the regions that reach a later one, while another region reaches it.
+
+    At KEPT 1 a region holds one kept candidate, so the later candidate
+    needs a region of its own.
+    """
+    later = [region for region in range(s.regions) if layout.reaches(region, later_eta, later_phi)]
+    choices = [region for region in range(s.regions)
+               if layout.room(region) and layout.reaches(region, eta_g, phi_g) and region not in later]
+    if not choices:
+        return layout.add_any(pt, eta_g, phi_g)
+    return layout.add(s.rng.choice(choices), pt, eta_g, phi_g)
+
+
 def recipe_angle_edges(s):
     """MET and MHT pointing just beside each axis, an angle of 1,440 turned to 0 among them."""
     rng = s.rng
@@ -125,8 +139,12 @@ def recipe_angle_edges(s):
         for side in (-1, 1):
             for big, small in ((1000, 120), (5000, 1), (PT_MAX, 400), (300, 20)):
                 layout = Layout(s)
-                layout.add_any(big, 0, opposite)
-                layout.add_any(small, 300, (opposite - side) % PHI_STEPS)
+                small_phi = (opposite - side) % PHI_STEPS
+                if s.kept == 1:
+                    add_beside(s, layout, big, 0, opposite, 300, small_phi)
+                else:
+                    layout.add_any(big, 0, opposite)
+                layout.add_any(small, 300, small_phi)
                 _, close = s.event(layout.words())
                 s.read_free(close + LATENCY + 2, LAST_MET)
     # lone candidates on the axes

@@ -100,8 +100,65 @@ def recipe_input_errors(s):
                     trailer[region] = [(local_word(s, 998), rng.getrandbits(1)) for _ in range(rng.randint(1, 3))]
                 else:
                     raise SystemExit("error: unknown input error kind %s" % kind)
-        _, close = s.event(words, flags=flags, extra=extra, trailer=trailer, counts=counts)
+        if kind == "replaced":
+            close = replaced_event(s, words, flags, extra)
+        else:
+            _, close = s.event(words, flags=flags, extra=extra, trailer=trailer, counts=counts)
         status_reads(s, close, (6, 30, LATENCY + 2))
+
+
+def complete_set(s, first, close):
+    """The first cycle before close in which every enabled link holds a complete frame, or None.
+
+    The words from first on are those of one event ID.
+    """
+    held = {}
+    for region in s.enabled:
+        cycles = set()
+        since = None
+        for cycle, data, last in s.beats[region]:
+            if cycle < first:
+                continue
+            if data >> 63 and since is not None:
+                cycles.update(range(since, cycle))
+                since = None
+            if last:
+                since = cycle
+        if since is not None:
+            cycles.update(range(since, close))
+        held[region] = cycles
+    common = set.intersection(*held.values()) if held else set()
+    return min((cycle for cycle in common if cycle < close), default=None)
+
+
+def replaced_event(s, words, flags, extra, attempts=100):
+    """An event whose replaced frames carry its ID, placed so that they never complete a set.
+
+    When the replaced frames and the real frames of the other links are all
+    complete in one cycle before the close, the event closes there, too soon
+    after the previous close, which happens most at small REGIONS. Such a
+    placement is drawn again.
+    """
+    state = placement_state(s)
+    first = (s.last_close if s.last_close is not None else s.apb_cursor) + 1
+    for _ in range(attempts):
+        _, close = s.event(words, flags=flags, extra=extra)
+        if complete_set(s, first, close) is None:
+            return close
+        restore_placement(s, state)
+    raise ValueError("replaced frames complete a set before the close in %d placements" % attempts)
+
+
+def placement_state(s):
+    return s.next_id, s.last_close, s.emitted, len(s.frames), {region: len(beats) for region, beats in s.beats.items()}
+
+
+def restore_placement(s, state):
+    """Takes back the events placed since placement_state."""
+    s.next_id, s.last_close, s.emitted = state[:3]
+    del s.frames[state[3]:]
+    for region, length in state[4].items():
+        del s.beats[region][length:]
 
 
 def recipe_order_capacity(s):
@@ -179,11 +236,82 @@ def recipe_tree_ids(s):
         for region in range(s.regions):
             identity = (base + rng.choice((0, 0x4000, 0x8000, 0xC000, 0x7FFF, 0x8001)) + rng.randint(0, 3)) & 0xFFFF
             s.put(region, stale_cycle, header(identity, 0, 0, rng), 1)
-        # Every real header lands in one cycle, so every stale frame is
-        # replaced before a real frame is pending.
+        # Every real header of a frame with candidates lands in one cycle, so
+        # its stale frame is replaced before a real frame is pending. A frame
+        # without candidates is one word placed anywhere in the window, and a
+        # stale frame that waits for it can survive the tree and discard the
+        # real frames. Such words then move to that cycle too, and when one
+        # of them closes the event, the event is placed again.
         words = physics_event(s, jets=1, pileup=2 * s.regions, limit=8)[0]
-        s.event(words, start=stale_cycle + 4, anchored=True)
+        state = placement_state(s)
+        for _ in range(100):
+            event_id, close = s.event(words, start=stale_cycle + 4, anchored=True)
+            if framing_closes(s, stale_cycle, close) == [(close, event_id, True)]:
+                break
+            for beats in s.beats.values():
+                if beats[-1][0] not in (stale_cycle + 4, close) and beats[-2][0] == stale_cycle:
+                    beats[-1] = (stale_cycle + 4,) + beats[-1][1:]
+            if framing_closes(s, stale_cycle, close) == [(close, event_id, True)]:
+                break
+            restore_placement(s, state)
+        else:
+            raise ValueError("stale frames stop the close of event %04x in 100 placements" % s.next_id)
         base = (base + 0x1234) & 0xFFFF
+
+
+def newest_pending(pending):
+    """The newest pending ID of the tree over the links, pending holding an ID or None per link."""
+    level = list(pending)
+    while len(level) > 1:
+        paired = []
+        for index in range(0, len(level), 2):
+            if index + 1 == len(level):
+                paired.append(level[index])
+                continue
+            left, right = level[index], level[index + 1]
+            if left is not None and right is not None and id_older(left, right):
+                paired.append(right)
+            elif left is not None:
+                paired.append(left)
+            else:
+                paired.append(right)
+        level = paired
+    return level[0]
+
+
+def framing_closes(s, first, end):
+    """(C, event ID, every frame real) of the closes of the words from first to end, all links enabled.
+
+    A frame is real when it is the last frame of its link up to end.
+    """
+    words = {}
+    for region in range(s.regions):
+        for cycle, data, last in s.beats[region]:
+            if first <= cycle <= end:
+                words.setdefault(cycle, []).append((region, data, last))
+    final = {region: max((cycle for cycle, data, _ in s.beats[region] if first <= cycle <= end and data >> 63),
+                         default=None) for region in range(s.regions)}
+    state = [None] * s.regions
+    closes = []
+    for cycle in range(first, end + 3):
+        # state of this cycle holds the words up to cycle - 2
+        for region, data, last in words.get(cycle - 2, []):
+            if data >> 63:
+                state[region] = ["open", data & 0xFFFF, cycle - 2 == final[region]]
+            elif state[region] is None or state[region][0] != "open":
+                continue
+            if last:
+                state[region][0] = "pending"
+        pending = [entry[1] if entry and entry[0] == "pending" else None for entry in state]
+        if all(identity is not None for identity in pending) and len(set(pending)) == 1:
+            closes.append((cycle - 2, pending[0], all(entry[2] for entry in state)))
+            state = [None] * s.regions
+        elif len(set(identity for identity in pending if identity is not None)) > 1:
+            newest = newest_pending(pending)
+            for region, identity in enumerate(pending):
+                if identity is not None and id_older(identity, newest):
+                    state[region] = None
+    return closes
 
 
 # -----------------------------------------------------------------------------

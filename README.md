@@ -266,13 +266,13 @@ Vertex finder:
 Jet and missing-energy engine:
 
 * The cell target is missed after two attempts. The first full build gave 87,141 cells flattened. The second took an octant table for the cosine and sine, dropped the read hold of the stores' cluster copies and shortened the hold of fu_jet_sums' outputs, and gave 84,061 against 65,000. Flip-flops (10,461) and timing before layout meet their targets. The building blocks that the plan's budget rests on come out larger when synthesized alone here: a cone unit 689 cells against 580, a table port 822 against 600 and a registered 16 x 16 multiply 1,594 against 1,200. fu_jet_cluster, which holds 30 cone units, six multiplies and the table ports, takes 41,396 cells against 27,000, and fu_jet_in, fu_jet_seed and the stores are over their budgets too, as the results list. Each bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library, and the units hold about 3,000 such bits.
-* The reduced build misses its size for the layout. The layout flow's synthesis of REGIONS 6, KEPT 4 gives 42,441 cells against 35,000 (``make jet-pnr-synth``). The same synthesis step run by hand at smaller sizes gave 37,394 cells at REGIONS 3 and 35,522 at REGIONS 2, the smallest legal size, both with KEPT 4 and macros excluded. About 32,000 cells do not scale with REGIONS, among them the cluster lane with its ten cone units and multiplies, fu_jet_sums, fu_jet_csr and fu_jet_out, so no legal size meets the figure with this RTL. The suite run by hand at REGIONS 2, KEPT 4 skipped ten tests that need more regions or kept candidates and failed jet_error_replaced. Its recipe times a close 53 cycles after the one before, which the model discards for spacing, while the scenario expects a frame of that event, so the testbench's watchdog stopped the run. The recipe does not adapt to that size.
+* The reduced build misses its size for the layout. The layout flow's synthesis of REGIONS 6, KEPT 4 gives 42,441 cells against 35,000 (``make jet-pnr-synth``). The same synthesis step run by hand at smaller sizes gave 37,394 cells at REGIONS 3 and 35,522 at REGIONS 2, the smallest legal size, both with KEPT 4 and macros excluded. About 32,000 cells do not scale with REGIONS, among them the cluster lane with its ten cone units and multiplies, fu_jet_sums, fu_jet_csr and fu_jet_out, so no legal size meets the figure with this RTL. At REGIONS 2, KEPT 4 ten tests of the suite cannot apply.
 * ``make jet-pnr`` has not run, so the clock target after layout at the reduced size is not measured. The layout needs the machine to itself at the start of a session, and the correlator's and then the vertex finder's layouts had it. At 42,441 cells the reduced build is near the size at which the correlator's layout did not finish detailed routing in 20 GB.
 * Formal proofs cover the store bank ownership and kept-count clear of fu_jet_in with fu_jet_store at 2 and 3 regions, the output framing of fu_jet_out, one merge node of the seed tree, the refill of every node of the seed tree and the hold of the event descriptor at 18 and 3 regions, and the staging rule of fu_jet_csr. The readers' use of the banks, the stored words, the order of the seed tree as a whole, fu_jet_cluster, fu_jet_sums, the RAM macro path and the register reads, sticky bits and counters are checked in simulation only.
 * The mutant draw has no per-unit minimum. fu_jet_store got its three rows from a later draw limited to that unit, and they are blunt faults of the bank map, the carry and the kept counts. The write bank chosen during a carry and the index of the carried count have no row. The store checker's carry and read-data assertions trust fu_jet_in's carry marker, so a spanning frame that is never marked is left to the bank checker.
 * Verilator 5.052 samples ``$past``, ``$stable``, ``$changed``, ``$rose`` and ``$fell`` wrongly for a signal declared inside a generate block, and does the same for such a signal in a plain antecedent of ``|=>``. When several generate blocks of one instance declare a signal of that name, all of them read the past value of the first block, such as g_region[0], so the property fails or passes falsely in every other block. Hierarchical names are not the cause. Module-level signals, checker ports, module-level vectors indexed by the genvar, hierarchical names written out in the property, ``|->``, the consequent of ``|=>``, ``##`` sequences and registered copies compared with ``|->`` are sampled correctly. The bank checker of the jet engine compares registered copies for this reason. All 152 properties that use these operators were examined, in the bound checkers of the three blocks and in the SVA forms of the proofs that their testbenches bind. None uses the faulty form, so none was rewritten. The coverage modules and the unit testbenches use none of these operators. No lint enforces the rule on new properties.
 * A frame whose header is on the ports in the first cycle after reset is always discarded, because ENABLE is clear after reset and the earliest write that sets it takes effect with the edge ending R + 2, which discards every frame whose header came in that cycle or before. jet_reset_mid_traffic therefore checks such a frame only for the flags it raises, and checks the first event after each reset with headers from the cycle after the ENABLE edge.
 * Idle cluster lanes look up the cosine table with stale store data, which is never summed but counts towards the table's coverage. The arm of fu_jet_seed_node that a proof shows unreachable inside fu_jet_seed is excluded from coverage, and one assumption of that proof rests at 18 regions on the bank checker in simulation, because the bank proof runs at 2 and 3 regions.
-* The suite runs at the full size and at REGIONS 6, KEPT 4 only. Other legal sizes are linted and elaborated by ``make jet-lint`` and ``make jet-elab`` at those two sizes only, and some were simulated by the unit designers outside CI. At four legal sizes (REGIONS 13 with KEPT 7, 19 with KEPT 5 or 7, 20 with KEPT 7) one region can be read by two cluster lanes in different cycles.
+* CI runs the suite at the full size and at REGIONS 6, KEPT 4 only. Outside CI the whole suite passed, with the skips that each size names, at REGIONS 13 with KEPT 7 and KEPT 3, 2 with KEPT 4, 24 with KEPT 8, 9 with KEPT 3, 20 with KEPT 7, 5 with KEPT 1, 23 with KEPT 2, 7 with KEPT 4, 4 with KEPT 6 and 3 with KEPT 8. Three recipes were made to adapt to the size for this, and some of those runs came before the last of those changes. Every test's scenario was generated at all 184 legal sizes without an error. At four legal sizes (REGIONS 13 with KEPT 7, 19 with KEPT 5 or 7, 20 with KEPT 7) one region can be read by two cluster lanes in different cycles. The suite passes at two of them, but no test aims at that case.
 * jet_regs_header reads the LAST_EVENT flags field with bits 1, 4 and 7 set only, and its expected MET comes from a CORDIC in ``dv/jet/regs_header.c`` that meets only two entries of the cosine table. It reads STATUS only while no event is in flight.
 * fu_jet_sums stores about 1,100 bits of jet arrays and CORDIC datapath without reset, each written in every event before it is read.
