@@ -248,7 +248,7 @@ Correlator:
 * Formal proofs cover fu_out framing, order, drops and candidate words, fu_csr bank rules, one fu_in frame tracker, the sorter block at small key widths for blocks of 16 and 4 keys, the fu_esum track sums and the filter that feeds them, the vertex choice and primary test of fu_pv, the fu_link minimum tree and the muon arbitration at 4 tracks in one pass and in two. The order proof is unbounded, with candidate words at 2 candidates and without them at 32. There is no proof of fu_puppi, of the link pass combine or of the sorter's merge. The esum filter and accumulate proofs are joined by argument, each proving the other's assumptions, not in one run.
 * A logistic table steeper than about 20 index steps at LOGISTIC_SHIFT 2 misses the accuracy target in the model comparison (98.7% at 16 steps). Software should spread the steep part of the table over at least that many entries.
 * At the reduced size puppi_saturate is skipped, because PUPPI_SATURATE needs 17 references of one neutral. sticky_rise_cycles cannot reach that flag there, and the forward reference limit of 30 is never reached, so the PUPPI_SATURATE edge at PAIR_UNITS below 16 and the reference limit run in no CI test at that size. The throughput, accuracy and coverage runs are at the full size only.
-* CI runs the top level at the full and the reduced size and the linker testbench also at one size where the muons fall in two passes. Other legal sets, among them an odd TRACKS, are elaborated by the units' checks but not simulated in CI. Outside CI the suite ran at seven other sets, among them TRACKS 7, 9, 3 and 29, MUONS 1, link passes from two to five and CANDIDATES 1, 5, 7, 12, 20 and 31. The design matched the model bit-exact in every event of every test there. Eighteen test runs failed only because their definitions ask for a truncation flag that their events do not raise at that size. NEUTRAL_TRUNC cannot rise when HADRONIC plus EM is at most twice PAIR_UNITS, and saturated, sticky_rise_cycles and alternate_large_small draw too few candidates for CANDIDATE_TRUNC at some sets. The flags that a test must reach are written per test and not per size, so such a run fails rather than skipping the flag.
+* CI runs the top level at the full and the reduced size and the linker testbench also at one size where the muons fall in two passes. Other legal sets, among them an odd TRACKS, are elaborated by the units' checks but not simulated in CI. Outside CI the suite ran at seven other sets, among them TRACKS 7, 9, 3 and 29, MUONS 1, link passes from two to five and CANDIDATES 1, 5, 7, 12, 20 and 31. The design matched the model bit-exact in every event of every test there. Eighteen test runs failed only because their definitions ask for a truncation flag that their events do not raise at that size. NEUTRAL_TRUNC cannot rise when HADRONIC plus EM is at most twice PAIR_UNITS, and saturated and alternate_large_small draw too few candidates for CANDIDATE_TRUNC at some sets. The flags that a test must reach are written per test and not per size, so such a run fails rather than skipping the flag.
 * The forward reference limit (30) and the first EM cluster number (20) are the same at every size. CONFIG_ID reports TRACKS, HADRONIC, EM and MUONS only, so software cannot read PAIR_UNITS, LINK_LANES or CANDIDATES of a build.
 * With more than two link passes, the pass combine of fu_link goes from RAM read data through a 14-bit compare and a select to RAM write data in one cycle. It meets timing at the reduced size, and other sets are not timed.
 
