@@ -235,7 +235,7 @@ The proofs leave the following to simulation. Each item is checked by the concur
 Simulation checkers
 ===================
 
-The checker modules below restate the properties as concurrent assertions with implications, and each file ends with the ``bind`` that places it in its unit. The sort block checkers bind into fu_sort, once per block, because the block has no reset. The testbench build compiles them with the bound checkers of ``dv/checkers``. With all nine bound, the 63 tests of ``dv/tests/tests.list`` ran without an assertion failure and passed the log checker (``dv/tests/run_suite.sh``, the script of ``make test-top``).
+The checker modules below restate the properties as concurrent assertions with implications, and each file ends with the ``bind`` that places it in its unit. The sort block checkers bind into fu_sort, once per block, because the block has no reset. The testbench build compiles them with the bound checkers of ``dv/checkers``. With all nine bound, the 63 tests that ``dv/tests/tests.list`` held then ran without an assertion failure and passed the log checker (``dv/tests/run_suite.sh``, the script of ``make test-top``).
 
 .. list-table:: Concurrent checkers
    :header-rows: 1
