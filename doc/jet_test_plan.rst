@@ -465,7 +465,7 @@ Exclusions
 Figures
 -------
 
-The figures below were measured by ``FU_COVERAGE_JOBS=2 bash dv/coverage/run_coverage.sh jet``, the command that ``make jet-coverage JOBS=2`` runs, over the 50 tests of ``dv/jet/tests.list``, all passing. The exclusions remove 65 lines and 9 branch arms, and none of them was hit, so without any exclusion the same run covers 1,254 of 1,321 lines (94.93 %) and 529 of 539 branch arms (98.14 %).
+The figures below were measured by ``make jet-coverage`` in the CI run of ``make check`` (``FU_COVERAGE_JOBS=3 bash dv/coverage/run_coverage.sh jet``), over the 51 tests of ``dv/jet/tests.list``, all passing. The exclusions remove 68 lines and 11 branch arms. One excluded line and one excluded arm were hit, the condition line of the proved arm of ``fu_jet_seed_node.v`` and the ``else`` arm that shares its branch point, so without any exclusion the same run covers 1,254 of 1,321 lines (94.93 %) and 529 of 539 branch arms (98.14 %).
 
 .. list-table:: Code coverage of rtl/fu_jet_*.v
    :header-rows: 1
@@ -476,13 +476,13 @@ The figures below were measured by ``FU_COVERAGE_JOBS=2 bash dv/coverage/run_cov
      - Total
      - Share
    * - Lines
-     - 1,254
-     - 1,256
-     - 99.84 %
+     - 1,253
+     - 1,253
+     - 100 %
    * - Branch arms
-     - 529
-     - 530
-     - 99.81 %
+     - 528
+     - 528
+     - 100 %
    * - Cover points
      - 74
      - 74
