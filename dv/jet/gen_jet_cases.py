@@ -340,9 +340,7 @@ class Scenario:
         close = previous + gap
         first = previous + 1 if start is None else start
         if closing is None:
-            sending = [region for region in range(self.regions) if words_per_region[region] is not None]
-            choice = [region for region in sending if region in self.enabled] or sending
-            closing = {rng.choice(choice)} if choice else set()
+            closing = self.closer(words_per_region)
         for region in range(self.regions):
             words = []
             if extra and region in extra:
@@ -358,9 +356,19 @@ class Scenario:
                        anchored=anchored)
         self.last_close = close
         if accepted:
-            self.emitted += 1
-            self.frames.append((close, event_id))
+            self.accept(close, event_id)
         return event_id, close
+
+    def closer(self, words_per_region):
+        """The region whose last word is on the close: one random enabled region with a frame."""
+        sending = [region for region in range(self.regions) if words_per_region[region] is not None]
+        choice = [region for region in sending if region in self.enabled] or sending
+        return {self.rng.choice(choice)} if choice else set()
+
+    def accept(self, close, event_id):
+        """Counts an accepted close, whose frame the testbench waits for."""
+        self.emitted += 1
+        self.frames.append((close, event_id))
 
     def reset(self, cycle, length):
         """rst_n low from the middle of cycle to the edge ending cycle + length - 1.

@@ -52,12 +52,6 @@ def spacing_accepts(s, close):
     return not previous or close - max(previous) >= EVENT_INTERVAL
 
 
-def declare(s, close, event_id):
-    """An accepted close that the scenario plans outside s.event."""
-    s.emitted += 1
-    s.frames.append((close, event_id))
-
-
 def header_cycle(s, region, first, last):
     """Cycle of the first header word on a region link in first..last, or None."""
     for cycle, data, _ in s.beats[region]:
@@ -275,7 +269,7 @@ def recipe_enable_edges(s):
         # the event still closes when every enabled link's header comes after the enable edge
         headers = [header_cycle(s, region, close + 1, open_close) for region in sorted(s.enabled)]
         if all(cycle is not None and cycle > enable_edge for cycle in headers) and spacing_accepts(s, open_close):
-            declare(s, open_close, event_id)
+            s.accept(open_close, event_id)
         s.event(physics_event(s, limit=10)[0])
     # no close of this test comes early enough to be discarded for spacing
     s.expect_discarded = 0
@@ -475,7 +469,7 @@ def recipe_reset_mid_traffic(s):
             else:
                 s.place(region, frame, start, post_close, closing=region == closer, anchored=True)
         # the first close after a reset is never discarded for spacing
-        declare(s, post_close, event_id)
+        s.accept(post_close, event_id)
         s.read(post_close + LATENCY + 2, EVENT_COUNT)
         # the next events come after this one's output, before the next reset
         s.last_close = post_close + LATENCY - 2 * EVENT_INTERVAL + 40
@@ -725,7 +719,7 @@ def mix_closer(s, words, extra):
     next region without.
     """
     sending = [region for region in range(s.regions) if words[region] is not None]
-    closer = s.rng.choice(sending)
+    closer, = s.closer(words)
     others = [region for region in sending if region not in extra]
     if closer in extra and others:
         closer = min(others, key=lambda region: (region - closer) % s.regions)

@@ -3,10 +3,17 @@
 # Scenario builders of the jet engine framing and input error tests
 # =============================================================================
 
+import pathlib
+import sys
+
 from gen_jet_cases import (CAPACITY, CORRELATOR_FAULTS, CORRELATOR_ROUTINE, EVENT_INTERVAL, LATENCY, PT_MAX,
                            REGION_ENABLE, REGION_FLAG_MASK, STATUS, STICKY, STICKY_ALL, candidate, candidate_pt,
                            header)
 from recipes_jet import apply_config, empty_regions, occupancy_event, physics_event, random_kind, status_reads
+
+sys.path.append(str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+
+from fu_block_model import id_older, newest_pending_id  # noqa: E402
 
 ERROR_READS = (STICKY, STATUS)
 
@@ -221,10 +228,6 @@ def recipe_older_id(s):
         s.read(close + 6, STICKY)
 
 
-def id_older(first, second):
-    return 1 <= ((second - first) & 0xFFFF) <= 32767
-
-
 def recipe_tree_ids(s):
     """Pending IDs spread over more than half the ID space, so the tree order decides."""
     rng = s.rng
@@ -259,26 +262,6 @@ def recipe_tree_ids(s):
         base = (base + 0x1234) & 0xFFFF
 
 
-def newest_pending(pending):
-    """The newest pending ID of the tree over the links, pending holding an ID or None per link."""
-    level = list(pending)
-    while len(level) > 1:
-        paired = []
-        for index in range(0, len(level), 2):
-            if index + 1 == len(level):
-                paired.append(level[index])
-                continue
-            left, right = level[index], level[index + 1]
-            if left is not None and right is not None and id_older(left, right):
-                paired.append(right)
-            elif left is not None:
-                paired.append(left)
-            else:
-                paired.append(right)
-        level = paired
-    return level[0]
-
-
 def framing_closes(s, first, end):
     """(C, event ID, every frame real) of the closes of the words from first to end, all links enabled.
 
@@ -307,7 +290,7 @@ def framing_closes(s, first, end):
             closes.append((cycle - 2, pending[0], all(entry[2] for entry in state)))
             state = [None] * s.regions
         elif len(set(identity for identity in pending if identity is not None)) > 1:
-            newest = newest_pending(pending)
+            newest = newest_pending_id(pending)
             for region, identity in enumerate(pending):
                 if identity is not None and id_older(identity, newest):
                     state[region] = None

@@ -4,9 +4,7 @@
 # =============================================================================
 
 import pathlib
-import subprocess
 import sys
-import tempfile
 
 from gen_jet_cases import LATENCY, RELEASE_EDGES, RESET_CYCLES, candidate
 
@@ -18,28 +16,13 @@ INCLUDE = REPOSITORY / "sw"
 sys.path.insert(0, str(HERE / "model"))
 sys.path.insert(1, str(HERE.parent / "model"))
 
+from fu_jet_model import JetModel, Sizes  # noqa: E402
+from fu_regs_program import check_with_model, run_header_program  # noqa: E402
+
 
 # -----------------------------------------------------------------------------
 # Header program
 # -----------------------------------------------------------------------------
-def header_program(regions, kept):
-    """Builds regs_header.c for the build's sizes and runs it; returns its lines."""
-    with tempfile.TemporaryDirectory() as folder:
-        program = pathlib.Path(folder) / "regs_header"
-        build = subprocess.run(["gcc", "-O2", "-std=c99", "-Wall", "-Wextra", "-Werror", "-I%s" % INCLUDE,
-                                "-DREGIONS=%du" % regions, "-DKEPT=%du" % kept, str(SOURCE), "-o", str(program)],
-                               capture_output=True, text=True)
-        if build.returncode != 0:
-            raise SystemExit("error: regs_header.c does not build:\n" + build.stderr)
-        run = subprocess.run([str(program)], capture_output=True, text=True)
-        if run.returncode != 0:
-            raise SystemExit("error: regs_header failed with status %d:\n%s" % (run.returncode, run.stderr))
-    lines = [line.split() for line in run.stdout.splitlines() if line.strip()]
-    if not lines:
-        raise SystemExit("error: regs_header printed no transfers")
-    return lines
-
-
 def hex_field(tokens, index, limit):
     """A hexadecimal token no greater than limit, or None."""
     try:
@@ -107,44 +90,6 @@ def header_event(s, event_id, words):
 
 
 # -----------------------------------------------------------------------------
-# Model replay
-# -----------------------------------------------------------------------------
-def check_with_model(s, expectations):
-    """Replays the transfers on the model and compares each header expectation.
-
-    The simulation then compares the RTL with the model on the same
-    transfers, so a header value that the model does not return fails here.
-    """
-    from fu_jet_model import JetModel, Sizes
-
-    model = JetModel(Sizes(regions=s.regions, kept=s.kept))
-    words = {}
-    for region, beats in s.beats.items():
-        for cycle, data, last in beats:
-            words.setdefault(cycle, {})[region] = (data, last)
-    transfers = {cycle: (kind == "W", address, data, strobes) for cycle, kind, address, data, strobes in s.apb}
-    mismatches = []
-    for cycle in range(max(transfers) + 2):
-        rst_n = 0 if cycle < RESET_CYCLES else 1
-        _, _, expect = model.step(cycle, rst_n, words.get(cycle, {}), transfers.get(cycle))
-        if cycle not in expectations:
-            continue
-        text, error, data = expectations[cycle]
-        if expect is None:
-            mismatches.append("cycle %d: %s: the transfer cannot complete" % (cycle, text))
-            continue
-        seen_data = 0 if expect.error or expect.write else expect.data
-        if expect.error != error or (data is not None and seen_data != data):
-            given = "PSLVERR" if expect.error else "OKAY" if expect.write else "%08x" % seen_data
-            mismatches.append("cycle %d: %s: the datasheet gives %s%s" % (
-                cycle, text, given, " (%s)" % expect.note if expect.note else ""))
-    if mismatches:
-        more = "\n... %d more" % (len(mismatches) - 40) if len(mismatches) > 40 else ""
-        raise SystemExit("error: the register header disagrees with the datasheet model\n"
-                         + "\n".join(mismatches[:40]) + more)
-
-
-# -----------------------------------------------------------------------------
 # Recipe
 # -----------------------------------------------------------------------------
 def recipe_regs_header(s):
@@ -153,7 +98,9 @@ def recipe_regs_header(s):
     s.apb_cursor = RESET_CYCLES + RELEASE_EDGES + 2
     expectations = {}
     events = 0
-    for tokens in header_program(s.regions, s.kept):
+    defines = ("-DREGIONS=%du" % s.regions, "-DKEPT=%du" % s.kept)
+    for line in run_header_program(SOURCE, INCLUDE, defines):
+        tokens = line.split()
         text = " ".join(tokens)
         if tokens[0] == "EVENT":
             event = parse_event(tokens, s.regions)
@@ -170,7 +117,8 @@ def recipe_regs_header(s):
         expectations[cycle] = (text, error, expected)
     if events == 0:
         raise SystemExit("error: regs_header asked for no events")
-    check_with_model(s, expectations)
+    check_with_model(JetModel(Sizes(regions=s.regions, kept=s.kept)), s, expectations,
+                     max(cycle for cycle, *_ in s.apb) + 2, RESET_CYCLES)
 
 
 RECIPES = {

@@ -6,8 +6,7 @@
 import copy
 import math
 import pathlib
-import subprocess
-import tempfile
+import sys
 
 from gen_cases import (ADDRESS_CONTROL, ADDRESS_IRQ_ENABLE, BANK_BASES, BANK_GAIN_TABLE, BANK_LOGISTIC_TABLE,
                        CONTROL_ENABLE, CONTROL_SWAP, EM, EVENT_INTERVAL, FULL_SIZES, HADRONIC, MUONS, OBJECT_LINKS,
@@ -16,6 +15,10 @@ from gen_cases import (ADDRESS_CONTROL, ADDRESS_IRQ_ENABLE, BANK_BASES, BANK_GAI
 from recipes_errors import reserved_bit
 
 REPOSITORY = pathlib.Path(__file__).resolve().parents[2]
+
+sys.path.append(str(REPOSITORY / "dv" / "model"))
+
+from fu_regs_program import run_header_program  # noqa: E402
 
 # -----------------------------------------------------------------------------
 # Register map
@@ -808,22 +811,8 @@ def recipe_apb_first_cycle_after_reset(builder):
 # -----------------------------------------------------------------------------
 def header_scenario():
     """Builds and runs the header check program; returns its APB lines."""
-    source = REPOSITORY / "dv" / "tests" / "regs_header.c"
-    include = REPOSITORY / "sw"
-    with tempfile.TemporaryDirectory() as folder:
-        program = pathlib.Path(folder) / "regs_header"
-        sizes = [f"-DEXPECTED_{name}={value}u" for name, value in SIZES.items()]
-        build = subprocess.run(["gcc", "-O2", "-std=c99", "-Wall", "-Wextra", "-Werror", f"-I{include}", *sizes,
-                                str(source), "-o", str(program)], capture_output=True, text=True)
-        if build.returncode != 0:
-            raise SystemExit("error: regs_header.c does not build:\n" + build.stderr)
-        run = subprocess.run([str(program)], capture_output=True, text=True)
-        if run.returncode != 0:
-            raise SystemExit("error: regs_header failed:\n" + run.stderr)
-    lines = [line for line in run.stdout.splitlines() if line.strip()]
-    if not lines:
-        raise SystemExit("error: regs_header printed no transfers")
-    return lines
+    sizes = [f"-DEXPECTED_{name}={value}u" for name, value in SIZES.items()]
+    return run_header_program(REPOSITORY / "dv" / "tests" / "regs_header.c", REPOSITORY / "sw", sizes)
 
 
 def recipe_regs_header(builder):

@@ -4,9 +4,7 @@
 # =============================================================================
 
 import pathlib
-import subprocess
 import sys
-import tempfile
 
 from gen_vtx_cases import LATENCY, LINK_TRACKS, RELEASE_EDGES, RESET_CYCLES, TRACK_LINKS, bin_z0, track
 from recipes_vtx import empty_links, random_event_links
@@ -17,27 +15,10 @@ SOURCE = HERE / "regs_header.c"
 INCLUDE = REPOSITORY / "sw"
 
 sys.path.insert(0, str(HERE / "model"))
+sys.path.insert(1, str(HERE.parent / "model"))
 
-
-# -----------------------------------------------------------------------------
-# Header program
-# -----------------------------------------------------------------------------
-def header_program(include=None):
-    """Builds and runs regs_header.c against the header in include; returns its lines."""
-    include = pathlib.Path(include or INCLUDE)
-    with tempfile.TemporaryDirectory() as folder:
-        program = pathlib.Path(folder) / "regs_header"
-        build = subprocess.run(["gcc", "-O2", "-std=c99", "-Wall", "-Wextra", "-Werror", "-I%s" % include,
-                                str(SOURCE), "-o", str(program)], capture_output=True, text=True)
-        if build.returncode != 0:
-            raise SystemExit("error: regs_header.c does not build:\n" + build.stderr)
-        run = subprocess.run([str(program)], capture_output=True, text=True)
-        if run.returncode != 0:
-            raise SystemExit("error: regs_header failed:\n" + run.stderr)
-    lines = [line.split() for line in run.stdout.splitlines() if line.strip()]
-    if not lines:
-        raise SystemExit("error: regs_header printed no transfers")
-    return lines
+from fu_regs_program import check_with_model, run_header_program  # noqa: E402
+from fu_vtx_model import VtxModel  # noqa: E402
 
 
 # -----------------------------------------------------------------------------
@@ -76,52 +57,14 @@ def error_events(s, event_id, bins, pts):
 
 
 # -----------------------------------------------------------------------------
-# Model replay
-# -----------------------------------------------------------------------------
-def check_with_model(s, expectations):
-    """Replays the scenario on the model and compares each header expectation.
-
-    The simulation then compares the RTL with the model on the same
-    transfers, so a header value that the model does not return fails here.
-    """
-    from fu_vtx_model import VtxModel
-
-    model = VtxModel()
-    words = {}
-    for link, beats in s.beats.items():
-        for cycle, data, last in beats:
-            words.setdefault(cycle, {})[link] = (data, last)
-    transfers = {cycle: (kind == "W", address, data, strobes) for cycle, kind, address, data, strobes in s.apb}
-    end = max(max(transfers), s.last_close + LATENCY + 8) + 2
-    mismatches = []
-    for cycle in range(end):
-        rst_n = 0 if cycle < RESET_CYCLES else 1
-        apb = transfers.get(cycle)
-        _, _, expect = model.step(cycle, rst_n, words.get(cycle, {}), apb)
-        if cycle not in expectations:
-            continue
-        text, error, data = expectations[cycle]
-        if expect is None:
-            mismatches.append("cycle %d: %s: the transfer cannot complete" % (cycle, text))
-            continue
-        seen_data = 0 if expect.error or expect.write else expect.data
-        if expect.error != error or (data is not None and seen_data != data):
-            mismatches.append("cycle %d: %s: the datasheet gives %s" % (
-                cycle, text, "PSLVERR" if expect.error else "%08x" % seen_data if not expect.write else "OKAY"))
-    if mismatches:
-        raise SystemExit("error: the register header disagrees with the datasheet model\n"
-                         + "\n".join(mismatches[:40]) + ("\n... %d more" % (len(mismatches) - 40)
-                                                          if len(mismatches) > 40 else ""))
-
-
-# -----------------------------------------------------------------------------
 # Recipe
 # -----------------------------------------------------------------------------
 def recipe_regs_header(s):
     """The transfers of regs_header.c three cycles apart from the first cycle after reset."""
     s.apb_cursor = RESET_CYCLES + RELEASE_EDGES + 2
     expectations = {}
-    for tokens in header_program():
+    for line in run_header_program(SOURCE, INCLUDE):
+        tokens = line.split()
         text = " ".join(tokens)
         kind = tokens[0]
         if kind == "EVENTS":
@@ -143,7 +86,8 @@ def recipe_regs_header(s):
             raise SystemExit("error: regs_header line not understood: %s" % text)
     if s.last_close is None:
         raise SystemExit("error: regs_header asked for no events")
-    check_with_model(s, expectations)
+    end = max(max(cycle for cycle, *_ in s.apb), s.last_close + LATENCY + 8) + 2
+    check_with_model(VtxModel(), s, expectations, end, RESET_CYCLES)
 
 
 RECIPES = {

@@ -3,11 +3,18 @@
 # Scenario builders of the vertex finder tests
 # =============================================================================
 
+import pathlib
+import sys
+
 from gen_vtx_cases import (ACTIVE_OFFSET, COMMIT, CONFIG_ID, CONTROL, DISCARD_COUNT, ENABLE, EVENT_COUNT,
                            EVENT_INTERVAL, IRQ_ENABLE, LAST_EVENT, LAST_SUM0, LAST_SUM1, LAST_VERTEX, LATENCY,
                            LINK_TRACKS, OUTPUT_MODE, PT_CAP, READABLE, RELEASE_EDGES, RESET_CYCLES, STATUS, STICKY,
                            STICKY_ALL, TRACK_LINKS, TRACK_SELECT, TRANSFER, VERTEX_MIN_SUM, WINDOW, bin_z0, header,
                            track)
+
+sys.path.append(str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+
+from fu_block_model import id_older, newest_pending_id  # noqa: E402
 
 STAGING = (TRACK_SELECT, PT_CAP, WINDOW, VERTEX_MIN_SUM, OUTPUT_MODE)
 STATUS_READS = (STATUS, STICKY, EVENT_COUNT, DISCARD_COUNT, LAST_EVENT, LAST_VERTEX, LAST_SUM0, LAST_SUM1, CONTROL)
@@ -369,33 +376,12 @@ def recipe_tree_ids(s):
         base = (base + 0x1234) & 0xFFFF
 
 
-def id_older(first, second):
-    return 1 <= ((second - first) & 0xFFFF) <= 32767
-
-
-def tree_newest(identities):
-    level = list(identities)
-    while len(level) > 1:
-        upper = []
-        for left, right in zip(level[0::2], level[1::2]):
-            if left is None:
-                upper.append(right)
-            elif right is None or not id_older(left, right):
-                upper.append(left)
-            else:
-                upper.append(right)
-        if len(level) % 2:
-            upper.append(level[-1])
-        level = upper
-    return level[0]
-
-
 def settle_pending(identities):
     """Pending IDs left once the older-ID rule has run to a single ID, one round per cycle."""
     pending = list(identities)
     rounds = 0
     while len(set(identity for identity in pending if identity is not None)) > 1:
-        newest = tree_newest(pending)
+        newest = newest_pending_id(pending)
         settled = [None if identity is not None and id_older(identity, newest) else identity
                    for identity in pending]
         if settled == pending:
