@@ -33,12 +33,12 @@ UNIT_MAXIMUM = 5
 RAM_MAXIMUM = 1
 
 # Candidate files are rtl/<FILE_PATTERN>. Generated tables, top-level wiring
-# and the reset synchronizer hold no unit logic, and the vertex finder's files
-# belong to its own table.
+# and the reset synchronizer hold no unit logic, and the vertex finder's and
+# the jet engine's files belong to their own tables.
 FILE_PATTERN = "fu_*.v"
 UNIT_PREFIX = "fu_"
 EXCLUDED_FILES = ("fu_puppi_reciprocal.v", "fu_top.v", "fu_reset_sync.v")
-EXCLUDED_PREFIXES = ("fu_vtx_",)
+EXCLUDED_PREFIXES = ("fu_vtx_", "fu_jet_")
 ID_PREFIX = "m"
 
 # Base order of the operators, which the seeded shuffle of each line starts from
@@ -465,6 +465,12 @@ def swap_equality(code, source):
 
 
 def shift_relation(code, source):
+    # A nonblocking assignment continued on the next line ends in "<=", which
+    # is no comparison, so the operator applies to the rest of the line.
+    head = code.rstrip()
+    if head.endswith("<="):
+        new = shift_relation(head[:-2], source)
+        return None if new is None else new + code[len(head) - 2:]
     split = assignment_split(code)
     assignment = len(split[0]) - 3 if split and split[3] == "<=" else None
     swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}

@@ -114,25 +114,6 @@ def jet_candidates(source):
 draw_mutants.Source.candidates = jet_candidates
 
 # -----------------------------------------------------------------------------
-# Continued assignments
-# -----------------------------------------------------------------------------
-# A nonblocking assignment continued on the next line ends in "<=", which the
-# correlator's relation operator takes for a comparison, and the mutant would
-# not build. The operator is applied to the rest of such a line.
-correlator_shift_relation = draw_mutants.shift_relation
-
-
-def jet_shift_relation(code, source):
-    head = code.rstrip()
-    if not head.endswith("<="):
-        return correlator_shift_relation(code, source)
-    new = correlator_shift_relation(head[:-2], source)
-    return None if new is None else new + code[len(head) - 2:]
-
-
-draw_mutants.shift_relation = jet_shift_relation
-
-# -----------------------------------------------------------------------------
 # Test choice
 # -----------------------------------------------------------------------------
 # First match wins. Reset values go to the reset test. Error logic of fu_jet_in
