@@ -1,6 +1,6 @@
 # =============================================================================
 # fu_block_model.py
-# Event rules shared by the vertex finder and jet engine models
+# Event rules shared by the block models
 # =============================================================================
 
 from dataclasses import dataclass

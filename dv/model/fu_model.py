@@ -6,6 +6,8 @@
 import heapq
 from dataclasses import dataclass, field
 
+from fu_block_model import id_older, signed  # noqa: F401
+
 # -----------------------------------------------------------------------------
 # Constants
 # -----------------------------------------------------------------------------
@@ -176,14 +178,6 @@ RESERVED_MASKS = {
 # Arithmetic helpers
 # -----------------------------------------------------------------------------
 
-def signed(value, bits):
-    """Two's complement value of the low `bits` bits of `value`."""
-    value &= (1 << bits) - 1
-    if value & (1 << (bits - 1)):
-        value -= 1 << bits
-    return value
-
-
 def msb(value):
     """Index of the highest set bit of a positive integer."""
     return value.bit_length() - 1
@@ -207,12 +201,6 @@ def wrap_phi(value):
     if value < -720:
         return value + 1440
     return value
-
-
-def id_older(first, second):
-    """True when event ID `first` is older than `second`."""
-    distance = (second - first) & 0xFFFF
-    return 1 <= distance <= 32767
 
 
 class UnknownTableEntry(Exception):
