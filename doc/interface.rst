@@ -174,7 +174,7 @@ Mode       Links used                             Notes
 3 reserved vertex                                 Header only, MODE flag
 ========== ====================================== ==============================
 
-Objects are numbered by their order of acceptance within their frame, from 0. A track keeps its number as its candidate index (0 to 29). Clusters are numbered in one list, hadronic clusters 0 to 19 followed by EM clusters 20 to 34, so EM cluster j has cluster index 20 + j. The EM base of 20 does not change with the HADRONIC parameter.
+Objects are numbered from 0 in the order in which they are kept within their frame (section 4.3), so a discarded word takes no number. A track keeps its number as its candidate index (0 to 29). Clusters are numbered in one list, hadronic clusters 0 to 19 followed by EM clusters 20 to 34, so EM cluster j has cluster index 20 + j. The EM base of 20 does not change with the HADRONIC parameter.
 
 Range checks and region-local conversion
 ----------------------------------------
@@ -309,7 +309,7 @@ An event with n candidates is scheduled to present its header in cycle S = C + L
 
 An event is committed once its header is presented, and a committed event is always completed. When the previous event still holds the link at S, the event is presented in the first cycle after the previous event's last word is accepted, provided that cycle is at most S + SLACK. Otherwise it is dropped whole. The drop is taken at the clock edge that ends cycle S + SLACK - 1 when the previous event still holds the link after that edge, since the event can then no longer be presented by S + SLACK. Such a late event follows the previous one with no idle cycle, so ``out_tvalid`` then stays high across the boundary. A drop sets the sticky OUTPUT_DROP bit, adds one to DROP_COUNT, and adds one to the drops field of the next emitted header. SLACK comes from the event's configuration bank. The block holds up to four events waiting for the output, which covers every sink behaviour at SLACK of 63 or less.
 
-Events reach the output in close order and are resolved in that order, so only the oldest waiting event can be presented or dropped. When the banks of neighbouring events have different SLACK, a later event whose deadline passes while an earlier one still waits is dropped once the earlier one is resolved, and its drop counts in the next header after it in event order.
+Events reach the output in close order and are resolved in that order, so only the oldest waiting event can be presented or dropped. When the banks of neighbouring events have different SLACK, a later event whose deadline passes while an earlier one still waits is dropped once the earlier one is resolved, and its drop counts in the next header after it in event order. It is dropped at the edge that ends the cycle in which the earlier one is presented, or at the edge after the one that drops it. One event is dropped per edge, and an edge that accepts the last word of an event drops none, so such a drop moves to the next edge.
 
 Whenever one event's words are held with ``out_tvalid`` high and ``out_tready`` low for more than SLACK cycles in total, the sticky OUTPUT_STALL bit is set, even if no later event is dropped.
 
@@ -333,7 +333,7 @@ The block is idle when the enable bit is clear, no event is in flight and no acc
 
 A write to a bank register or table returns PSLVERR and changes nothing unless the bank is writable. A bank is writable when the block is idle, or when it is neither the active bank nor busy and no swap is pending. An APB read of a table returns PSLVERR when the bank is busy in the cycle in which the read is sampled. Register reads of either bank are always allowed.
 
-While the block is idle, a swap request takes effect at once. Otherwise it stays pending until the next accepted close. Setting the enable bit, which is a write that changes ENABLE from 0 to 1, discards every open and pending frame, including a frame whose header is sampled at the edge at which the enable write takes effect, and each link then waits for its next header. While the enable bit is clear, frames are tracked and no event closes. Framing errors found then still set the sticky bit and flag the first accepted event after enable.
+While the block is idle, a swap request takes effect at once. Otherwise it stays pending until the next accepted close. A further request while a swap is pending has no effect, except in the cycle of an accepted close (below), and while the block is idle, where it swaps at once and the swap already pending stays pending. Setting the enable bit, which is a write that changes ENABLE from 0 to 1, discards every open and pending frame, including a frame whose header is sampled at the edge at which the enable write takes effect, and each link then waits for its next header. While the enable bit is clear, frames are tracked and no event closes. Framing errors found then still set the sticky bit and flag the first accepted event after enable.
 
 When two requests meet in one cycle the outcome is as follows.
 

@@ -139,9 +139,9 @@ In every cycle X in which the pending frames of enabled links do not all hold on
 Event close
 -----------
 
-An event closes when REGION_ENABLE of the active copy is not zero, every enabled link holds a pending frame, all these frames hold one event ID, and ENABLE is set, in cycle C, where ENABLE and REGION_ENABLE are those of cycle C. C is the cycle of the last word on the ports that completed the set, whose frame is pending from cycle C + 2. When a commit rather than a word completes the set, C is the cycle two cycles before the first cycle in which the active copy completes it. Such a commit applies at an accept edge, so that close is always discarded for spacing. No event closes while REGION_ENABLE is zero. The close takes, with the edge ending C + 2, the pending frame of every enabled link and the pending frame of every disabled link that holds the same event ID. Those links then hold no frame, and any word on the ports from cycle C + 1 on belongs to the next frames. The pending frame of a disabled link with another ID stays pending. A header on another enabled link in cycle C replaces that link's pending frame at once, so the set is not complete and no close happens.
+An event closes when REGION_ENABLE of the active copy is not zero, every enabled link holds a pending frame, all these frames hold one event ID, and ENABLE is set, in cycle C, where ENABLE and REGION_ENABLE are those of cycle C. C is the cycle of the last word on the ports that completed the set, whose frame is pending from cycle C + 2. When a commit rather than a word completes the set, C is the first cycle after the commit edge, so REGION_ENABLE of cycle C is the new active copy. Such a commit applies at an accept edge, so that close is always discarded for spacing. No event closes while REGION_ENABLE is zero. The close takes, with the edge ending C + 2, the pending frame of every enabled link and the pending frame of every disabled link that holds the same event ID. Those links then hold no frame, and any word on the ports from cycle C + 1 on belongs to the next frames. The pending frame of a disabled link with another ID stays pending. A header on another enabled link in cycle C replaces that link's pending frame at once, so the set is not complete and no close happens.
 
-The close is accepted, or discarded for spacing, with the edge ending C + 3, the accept edge. A close is discarded when C is less than 63 cycles after the C of the previous accepted close. The first close after reset is never discarded this way. The spacing counts across periods with ENABLE clear. A discarded close produces no output frame, and the candidates of its frames are never used.
+The close is accepted, or discarded for spacing, with the edge ending C + 3, which is called the accept edge when the close is accepted. A close is discarded when C is less than 63 cycles after the C of the previous accepted close. The first close after reset is never discarded this way. The spacing counts across periods with ENABLE clear. A discarded close produces no output frame, and the candidates of its frames are never used.
 
 While ENABLE is clear in cycle C the frames stay pending and no close happens. A later header replaces them as usual.
 

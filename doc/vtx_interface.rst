@@ -124,7 +124,7 @@ Event close
 
 An event closes when all links hold pending frames with one event ID and ENABLE is set in cycle C, where C is the cycle of the last word on the ports that completed the set. The close takes the pending frames with the edge ending C + 2, so every link then holds no frame, and any word on the ports from cycle C + 1 on belongs to the next frames. A header on another link in cycle C replaces that link's pending frame at once, so the set is not complete and no close happens.
 
-The close is accepted, or discarded for spacing, with the edge ending C + 3, the accept edge. A close is discarded when C is less than 63 cycles after the C of the previous accepted close. The first close after reset is never discarded this way. The spacing counts across periods with ENABLE clear. A discarded close produces no output frame, and its histogram is never read.
+The close is accepted, or discarded for spacing, with the edge ending C + 3, which is called the accept edge when the close is accepted. A close is discarded when C is less than 63 cycles after the C of the previous accepted close. The first close after reset is never discarded this way. The spacing counts across periods with ENABLE clear. A discarded close produces no output frame, and its histogram is never read.
 
 While ENABLE is clear in cycle C the frames stay pending and no close happens. A later header replaces them as usual.
 
