@@ -30,9 +30,10 @@ set_output_delay -min $output_delay_minimum -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
 
-# rst_n of fu_top and fu_vtx_top enters only the reset synchronizer, whose
-# first flop may go metastable on release by design. In a unit laid out alone,
-# rst_n is the synchronized reset and is timed like any other input.
-if {[current_design] in {fu_top fu_vtx_top}} {
+# rst_n of every block top enters only the D input of the reset synchronizer's
+# first flop, which may go metastable by design on either edge of rst_n. In a
+# unit laid out alone, rst_n is the synchronized reset and is timed like any
+# other input.
+if {[current_design] in {fu_top fu_vtx_top fu_jet_top}} {
   set_false_path -from [get_ports rst_n]
 }

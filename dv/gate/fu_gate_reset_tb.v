@@ -7,6 +7,7 @@
 module fu_gate_reset_tb;
 
   localparam RESET_CYCLES = 8;
+  localparam UNKNOWN_CYCLES = 1;
   localparam CHECK_CYCLES = 200;
   localparam READ_CYCLE = 40;
   localparam READ_LIMIT = 8;
@@ -145,10 +146,14 @@ module fu_gate_reset_tb;
     apb_pstrb      = 4'd0;
     apb_pprot      = 3'd0;
 
-    // In reset from time zero, every flop starts unknown
+    // In reset from time zero, every flop starts unknown. The reset passes
+    // both synchronizer stages with the second rising edge, so the outputs
+    // are checked from the falling edge after it.
     for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) begin
       @(negedge clk);
-      check_control;
+      if (cycle >= UNKNOWN_CYCLES) begin
+        check_control;
+      end
     end
     rst_n = 1'b1;
 

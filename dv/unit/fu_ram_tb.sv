@@ -53,7 +53,8 @@ module fu_ram_tb;
   localparam int MAXIMUM_WIDTH = 256;
   localparam int COLLISION_CONFIG = 1;
   localparam int COLLISION_CYCLE = 3000;
-  localparam int RESET_ROUNDS = 40;
+  localparam int RESET_TOGGLES = 400;
+  localparam int RESET_HOLD_CASES = 6;
 
 `ifdef FU_ASAP7_MACROS
   localparam bit MACRO_BUILD = 1'b1;
@@ -272,6 +273,10 @@ module fu_ram_tb;
   // ---------------------------------------------------------------------------
   // Reset synchronizer
   // ---------------------------------------------------------------------------
+  // Both edges of rst_n_async pass two stages, so rst_n_sync changes only in
+  // the time step of a rising edge, and from just after edge k to edge k + 1
+  // it shows the level that rst_n_async had at edge k - 1. An assertion or a
+  // release first sampled at edge E thus takes effect with edge E + 1.
   logic rst_n_async;
   wire  rst_n_sync;
 
@@ -281,61 +286,124 @@ module fu_ram_tb;
       .rst_n_sync (rst_n_sync)
   );
 
-  task automatic expect_reset(input logic expected, input string step);
+  realtime     last_rise;
+  logic        sampled_previous;
+  logic        sampled_last;
+  int unsigned sampled_edges;
+  bit          reset_checking;
+  string       reset_step;
+  int unsigned sync_falls;
+  int unsigned sync_rises;
+  int unsigned pulse_counts     [2][RESET_HOLD_CASES];
+
+  initial begin
+    last_rise      = 0.0;
+    sampled_edges  = 0;
+    reset_checking = 1'b0;
+    reset_step     = "power-on";
+    sync_falls     = 0;
+    sync_rises     = 0;
+    pulse_counts   = '{default: 0};
+  end
+
+  // rst_n_async never changes in the time step of an edge, so this samples it
+  // as the synchronizer's first stage does.
+  always @(posedge clk) begin
+    last_rise        = $realtime;
+    sampled_previous = sampled_last;
+    sampled_last     = rst_n_async;
+    sampled_edges++;
+  end
+
+  task automatic expect_reset(input string position);
+    if (sampled_edges < 2) return;
     reset_checks++;
-    if (rst_n_sync !== expected) begin
+    if (rst_n_sync !== sampled_previous) begin
       report_error($sformatf(
-                   "reset synchronizer, %s: rst_n_sync %b, expected %b", step, rst_n_sync, expected
+                   "reset synchronizer, %s, %s: rst_n_sync %b, expected %b, the level at the edge before the last",
+                   reset_step,
+                   position,
+                   rst_n_sync,
+                   sampled_previous
                    ));
     end
   endtask
 
+  always @(rst_n_sync) begin
+    if ($realtime != 0.0 && $realtime != last_rise) begin
+      report_error($sformatf(
+                   "reset synchronizer, %s: rst_n_sync changed to %b %0.2f ns after a rising edge",
+                   reset_step,
+                   rst_n_sync,
+                   $realtime - last_rise
+                   ));
+    end
+    if (reset_checking && rst_n_sync === 1'b0) sync_falls++;
+    if (reset_checking && rst_n_sync === 1'b1) sync_rises++;
+  end
+
+  // Three points of every cycle: just after the edge, mid-cycle and just
+  // before the next edge
+  always @(posedge clk) begin
+    if (reset_checking) begin
+      #0.05;
+      expect_reset("just after an edge");
+      #4.9;
+      expect_reset("mid-cycle");
+      #5.0;
+      expect_reset("just before an edge");
+    end
+  end
+
+  // Each level is held for 0 to RESET_HOLD_CASES - 1 edges and changes at a
+  // random point between two edges. A level held for no edge is a pulse that
+  // no edge samples, and one held for one edge a pulse that one edge samples.
   initial begin : reset_test
     int unsigned reset_state;
     int unsigned draw;
+    int unsigned edges;
+    int unsigned offset;
+    int unsigned previous_offset;
 
     rst_n_async = 1'b0;
-    #1;
     reset_state = seed * 32'h2545_f491 + 7;
-    @(posedge clk);
-    #1;
-    expect_reset(1'b0, "held at start");
-    for (int round = 0; round < RESET_ROUNDS; round++) begin
+    repeat (3) @(posedge clk);
+    previous_offset = 0;
+    reset_checking  = 1'b1;
+    for (int toggle = 0; toggle < RESET_TOGGLES; toggle++) begin
       reset_state = next_random(reset_state);
       draw = reset_state;
-      repeat (draw % 4) @(posedge clk);
-
-      // Release off the clock edge, then two edges to leave reset
-      @(posedge clk);
-      repeat (1 + (draw >> 8) % 8) #1;
-      rst_n_async = 1'b1;
-      @(posedge clk);
-      #0.5;
-      expect_reset(1'b0, "first edge after release");
-      if (draw[4]) begin
-        // Asserted again before the second edge
-        #1;
-        rst_n_async = 1'b0;
-        #0.1;
-        expect_reset(1'b0, "assert before release completes");
-        @(posedge clk);
-        #0.5;
-        expect_reset(1'b0, "edge after short release");
+      edges = draw[2:0] < 3'd2 ? 0 : draw[2:0] < 3'd4 ? 1 : 2 + (draw >> 3) % (RESET_HOLD_CASES - 2);
+      // Offsets in hundredths of a nanosecond after the last edge, never on
+      // an edge
+      if (edges == 0 && previous_offset > 900) edges = 1;
+      if (edges == 0) offset = previous_offset + 10 + (draw >> 8) % (990 - previous_offset);
+      else offset = 5 + (draw >> 8) % 991;
+      if (toggle != 0) pulse_counts[rst_n_async][edges]++;
+      // Both delays are at least 0.05 ns
+      /* verilator lint_off ZERODLY */
+      if (edges == 0) begin
+        #((offset - previous_offset) * 0.01);
       end else begin
-        @(posedge clk);
-        #0.5;
-        expect_reset(1'b1, "second edge after release");
-        repeat ((draw >> 12) % 5) @(posedge clk);
-        #0.5;
-        expect_reset(1'b1, "held released");
-
-        // Assert between edges, with no clock edge to carry it
-        repeat (1 + (draw >> 16) % 3) #1;
-        rst_n_async = 1'b0;
-        #0.1;
-        expect_reset(1'b0, "asynchronous assert");
+        repeat (edges) @(posedge clk);
+        #(offset * 0.01);
       end
+      /* verilator lint_on ZERODLY */
+      rst_n_async = ~rst_n_async;
+      reset_step = $sformatf(
+          "rst_n_async to %b %0.2f ns after an edge, %b held for %0d edges",
+          rst_n_async,
+          offset * 0.01,
+          ~rst_n_async,
+          edges
+      );
+      #0.01;
+      expect_reset("just after the change");
+      previous_offset = offset + 1;
     end
+    repeat (3) @(posedge clk);
+    #1;
+    reset_checking  = 1'b0;
     reset_test_done = 1'b1;
   end
 
@@ -371,8 +439,26 @@ module fu_ram_tb;
                      ));
       end
     end
-    if (reset_checks < 2 * RESET_ROUNDS) begin
+    if (reset_checks < 3 * RESET_TOGGLES) begin
       report_error($sformatf("only %0d reset synchronizer checks", reset_checks));
+    end
+    for (int level = 0; level < 2; level++) begin
+      for (int edges = 0; edges < RESET_HOLD_CASES; edges++) begin
+        if (pulse_counts[level][edges] < 5) begin
+          report_error($sformatf(
+                       "reset synchronizer: rst_n_async %0d held for %0d edges only %0d times",
+                       level,
+                       edges,
+                       pulse_counts[level][edges]
+                       ));
+        end
+      end
+    end
+    if (sync_falls < RESET_TOGGLES / 4 || sync_rises < RESET_TOGGLES / 4) begin
+      report_error(
+          $sformatf(
+          "reset synchronizer: only %0d falls and %0d rises of rst_n_sync", sync_falls, sync_rises
+          ));
     end
 
     if (errors != 0) begin
