@@ -14,3 +14,6 @@ flatten
 opt_clean
 check -assert -noinit
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+
+# Reset synchronizer structure, last because it splits the nets
+tcl syn/reset_check.tcl
