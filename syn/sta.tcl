@@ -26,9 +26,12 @@ read_verilog $out/$top.v
 link_design $top
 read_sdc $sdc
 
-# Reset nets are unbuffered before placement, so only data pins are timed,
-# and paths that start on the synchronized reset are left to the layout flow.
+# The synchronized reset is one unbuffered net before placement, so its paths
+# are left to the layout sign-off. These are recovery and removal at the reset
+# pins, clear and preset arcs to the outputs, and the jet engine's
+# region_tready, which the synchronizer drives directly.
 set sta_recovery_removal_checks_enabled 0
+set sta_preset_clear_arcs_enabled       0
 set reset_pins [list]
 foreach instance [get_cells -hierarchical -filter "ref_name =~ fu_reset_sync*"] {
   lappend reset_pins [get_pins [get_full_name $instance]/rst_n_sync]
@@ -39,8 +42,11 @@ if {[llength $reset_pins] > 0} {
 
 set handle [open $report w]
 puts $handle "# Timing of $top at the ASAP7 RVT slow corner (make $target)"
-puts $handle "# Synthesized netlist, ideal clock, no wire load, recovery and removal not checked,"
-puts $handle "# paths from the reset synchronizer output ([llength $reset_pins] found) not checked"
+puts $handle "# Synthesized netlist, ideal clock, no wire load"
+puts $handle "# Timed: setup and hold of data paths between ports, flops and macros"
+puts $handle "# Not timed: rst_n, a false path into the reset synchronizer's first flop"
+puts $handle "# Not timed: paths through the reset synchronizer output ([llength $reset_pins] found),"
+puts $handle "# recovery and removal, clear and preset arcs, left to the layout sign-off"
 puts $handle [format "worst_setup_slack_ps %.1f" [worst_slack -max]]
 puts $handle [format "total_negative_setup_slack_ps %.1f" [total_negative_slack -max]]
 puts $handle [format "worst_hold_slack_ps %.1f" [worst_slack -min]]

@@ -32,5 +32,46 @@ foreach corner $::env(CORNERS) {
     [sta::worst_slack -scene $corner -max] [sta::total_negative_slack -scene $corner -max] \
     [sta::worst_slack -scene $corner -min] [sta::total_negative_slack -scene $corner -min]]
 }
+
+# -----------------------------------------------------------------------------
+# Reset paths to output ports
+# -----------------------------------------------------------------------------
+# The synchronized reset reaches an output port through a flop's clear or
+# preset arc, which OpenSTA leaves out unless told. The corner lines above are
+# taken first, with the arcs off as in the flow's report they are compared with.
+puts $report "arcs recovery_removal $sta_recovery_removal_checks_enabled"
+set sta_preset_clear_arcs_enabled 1
+set outputs     [all_outputs]
+set async_pins  [all_registers -async_pins]
+set path_limit  [expr {[llength $outputs] + 1}]
+
+proc worst_path {ends} {
+  set worst ""
+  foreach path_end $ends {
+    set slack [sta::time_sta_ui [$path_end slack]]
+    if {$worst == "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return [expr {$worst == "" ? "none" : [format %.2f $worst]}]
+}
+
+# Path ends last only until the next search, so each is read at once.
+foreach corner $::env(CORNERS) {
+  set figures [list]
+  foreach delay {max min} {
+    set ends [find_timing_paths -to $outputs -path_delay $delay -scenes $corner \
+      -group_path_count $path_limit -endpoint_path_count 1]
+    lappend figures [worst_path $ends]
+    set ends [list]
+    if {[llength $async_pins] > 0} {
+      set ends [find_timing_paths -through $async_pins -to $outputs -path_delay $delay \
+        -scenes $corner -group_path_count $path_limit -endpoint_path_count 1]
+    }
+    lappend figures [llength $ends] [worst_path $ends]
+  }
+  puts $report [format "ports %s setup_ws %s reset_setup_paths %d reset_setup_ws %s\
+    hold_ws %s reset_hold_paths %d reset_hold_ws %s" $corner {*}$figures]
+}
 puts $report "end"
 close $report

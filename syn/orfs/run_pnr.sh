@@ -111,18 +111,28 @@ summary=$(awk -v drc="$drc_count" -v flow_ws="$flow_setup_ws" -v corners="WC BC"
     hold[$2] = number($8); hold_tns[$2] = number($10)
     next
   }
+  $1 == "arcs" && NF == 3 && $2 == "recovery_removal" { recovery = $3; next }
+  $1 == "ports" && NF == 14 && $3 == "setup_ws" && $5 == "reset_setup_paths" && $7 == "reset_setup_ws" &&
+    $9 == "hold_ws" && $11 == "reset_hold_paths" && $13 == "reset_hold_ws" {
+    port_seen[$2] = 1
+    port_setup[$2] = $4; reset_setup_paths[$2] = number($6); reset_setup[$2] = $8
+    port_hold[$2] = $10; reset_hold_paths[$2] = number($12); reset_hold[$2] = $14
+    next
+  }
   $1 == "end" && NF == 1 { ended = 1; next }
   { bad = bad " unparsed line \"" $0 "\"" }
   END {
     if (!ended) bad = bad " report has no end line"
     if (parasitics == "") bad = bad " no parasitics line"
     if (routed == "") bad = bad " no routed line"
+    if (recovery != "1") bad = bad " recovery and removal checks are not on"
     result = "PASS"
     printf "%-28s %s\n", "parasitics", parasitics
     printf "%-28s %d %s\n", "signal nets", nets, (routed == "1" ? "all routed" : "NOT all routed")
     if (routed != "1") result = "FAIL"
     printf "%-28s %d\n", "router DRC violations", drc
     if (drc != 0) result = "FAIL"
+    printf "%-28s %s\n", "recovery and removal", (recovery == "1" ? "checked" : "NOT checked")
     count = split(corners, names, " ")
     worst = ""
     for (i = 1; i <= count; i++) {
@@ -132,6 +142,19 @@ summary=$(awk -v drc="$drc_count" -v flow_ws="$flow_setup_ws" -v corners="WC BC"
       printf "%-28s WNS %.2f ps, TNS %.2f ps\n", "hold " c, hold[c], hold_tns[c]
       if (setup[c] < 0 || hold[c] < 0) result = "FAIL"
       if (worst == "" || setup[c] < worst) worst = setup[c]
+    }
+    # Output ports with clear and preset arcs, and the reset paths among them
+    for (i = 1; i <= count; i++) {
+      c = names[i]
+      if (!(c in port_seen)) { bad = bad " no output port figures for corner " c; continue }
+      if (reset_setup_paths[c] == 0 || reset_hold_paths[c] == 0) bad = bad " no reset paths to output ports at " c
+      slack[1] = number(port_setup[c]); slack[2] = number(reset_setup[c])
+      slack[3] = number(port_hold[c]); slack[4] = number(reset_hold[c])
+      printf "%-28s WNS %.2f ps, reset paths %d, WNS %.2f ps\n", "output ports setup " c, slack[1],
+        reset_setup_paths[c], slack[2]
+      printf "%-28s WNS %.2f ps, reset paths %d, WNS %.2f ps\n", "output ports hold " c, slack[3],
+        reset_hold_paths[c], slack[4]
+      for (k = 1; k <= 4; k++) if (slack[k] < 0) result = "FAIL"
     }
     # The flow reports the worst setup slack over all corners.
     if (worst != "" && (worst - number(flow_ws) > 0.5 || number(flow_ws) - worst > 0.5))
