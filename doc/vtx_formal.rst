@@ -13,7 +13,7 @@ A proof runs in one of three modes. In prove mode with smtbmc the properties hol
 
 ``make vtx-formal`` runs every ``.sby`` file in ``dv/vtx/formal`` with the correlator's script, ``dv/formal/run_formal.sh <build> dv/vtx/formal``, up to four at once (``FORMAL_JOBS``), the deepest first, prints one line per proof with its mode, bound, engine, result and run time, and ends with ``formal: N passed, M failed``. A proof that fails, errors, ends undecided or passes its time limit of 1,800 s (``FORMAL_TIMEOUT``) counts as failed, and so does a cover point that is not reached.
 
-The times in the tables are those of one run of ``make vtx-formal JOBS=2`` on a machine of 8 cores shared with a layout and other builds, 414 s of wall time in all. They vary with the machine and its load.
+The times in the tables are those of one run of ``dv/formal/run_formal.sh <build> dv/vtx/formal`` with ``FORMAL_JOBS=2``, which is what ``make vtx-formal JOBS=2`` runs, on a machine of 8 cores shared with a layout and other builds, 83 s of wall time in all. They vary with the machine and its load.
 
 Partial histogram
 =================
@@ -45,31 +45,31 @@ The properties of the partial histogram proof are listed below. The proof shows 
      - prove, smtbmc yices, k-induction
      - 4
      - pass
-     - 37 s
+     - 22 s
    * - ``a_saturate_matches_model``: both saturation flags equal the model in every cycle.
      - fu_formal_vtx_hist
      - prove, smtbmc yices, k-induction
      - 4
      - pass
-     - 37 s
+     - 22 s
    * - ``a_no_read_during_write``: no bank is read at the word that it writes with the same edge, whose result is undefined in the macro.
      - fu_formal_vtx_hist
      - prove, smtbmc yices, k-induction
      - 4
      - pass
-     - 37 s
+     - 22 s
    * - ``a_op_valid``, ``a_op_fields``, ``a_stored0``, ``a_stored1``, ``a_written``, ``a_written_saturate``, ``a_forward``, ``a_op_read``: the update in H1, the stored value of the tracked bin in each bank, the word that H1 writes, the forwarding register and the RAM read data follow the shadow. They make the proof inductive.
      - fu_formal_vtx_hist
      - prove, smtbmc yices, k-induction
      - 4
      - pass
-     - 37 s
+     - 22 s
    * - Cover points: the same bin in consecutive cycles taken from the forwarding register, an update in flight over a bank flip, a header cancelling an update of its bank and one of the other bank landing, a read of a partial and of a saturated bin, and a read while the other bank is written.
      - fu_formal_vtx_hist
      - cover, smtbmc yices
      - 12
      - all reached by step 4
-     - 7 s
+     - 3 s
 
 Whether an update of a bin other than the tracked one saturates is taken from the unit's own carry when the saturation model is formed. ``a_written_saturate`` holds that carry to the shadow for the tracked bin, and since the tracked bin is free this holds for every bin.
 
@@ -101,14 +101,14 @@ Bank ownership
 Harness
 -------
 
-``fu_formal_vtx_bank`` instantiates ``fu_vtx_top`` with OUTPUT_LINKS = 1, so the proof runs on the top level's own wiring of ``fu_vtx_in``, one ``fu_vtx_hist`` per link and ``fu_vtx_merge``. The proof script cuts the eight register file outputs of the top level (``u_top.csr_*``) to free values and checks that there are exactly eight. The APB port is tied off, and fu_vtx_peak, fu_vtx_centroid, fu_vtx_out and the register file have no load after the cut, so Yosys removes them. The track links, ENABLE and every configuration field are therefore free in every cycle, and ``rst_n`` is free after a reset in the first cycle. The units see the top level's synchronized reset. The set strobe of ENABLE is high in the first cycle with ENABLE set, and ENABLE is low in reset, as the register file drives them. The RAM read ports are cut to free values (``cutpoint``), so the proof holds for any histogram data. No property depends on the data.
+``fu_formal_vtx_bank`` instantiates ``fu_vtx_top`` with OUTPUT_LINKS = 1, so the proof runs on the top level's own wiring of ``fu_vtx_in``, one ``fu_vtx_hist`` per link and ``fu_vtx_merge``. The proof script cuts the eight register file outputs of the top level (``u_top.csr_*``) to free values and checks that there are exactly eight. The APB port is tied off, and fu_vtx_peak, fu_vtx_centroid, fu_vtx_out and the register file have no load after the cut, so Yosys removes them. The track links, ENABLE and every configuration field are therefore free in every cycle. The stages of the reset synchronizer have no reset and start from any value, so ``rst_n`` is held low at the edges ending cycles 0 and 1 and is free after them. Every flop holds its reset value from cycle 2, and the properties are checked from that cycle on, wherever the units are out of reset. The units see the top level's synchronized reset. The set strobe of ENABLE is high in the first cycle with ENABLE set, and ENABLE is low in reset, as the register file drives them. The RAM read ports are cut to free values (``cutpoint``), so the proof holds for any histogram data. No property depends on the data.
 
 The harness keeps three small models. A bank is owned by an accepted event from its accept edge to the merge read of its last word. An epoch counts the accepted closes at the edge where the frames are taken, each frame carries the epoch of its header, and each word reaching the histogram stage carries the epoch of the frame that kept it. The update issued at the histogram stage is kept for one cycle with its bank and word.
 
 Properties
 ----------
 
-The properties of the bank ownership proof are listed below. The same harness is proved at two sizes, TRACK_LINKS = 2 with LINK_TRACKS = 2 (``fu_vtx_bank``), and TRACK_LINKS = 5 with LINK_TRACKS = 48 (``fu_vtx_bank_links5``). A run of the same harness at TRACK_LINKS = 18 outside the suite (``sby`` on a copy of ``fu_vtx_bank_links5.sby`` with ``-G TRACK_LINKS=18``) passed in 435 s, which is too long for every CI run, so the suite keeps the five-link size, where the newest-ID tree already has an odd entry that passes a level unchanged.
+The properties of the bank ownership proof are listed below. The same harness is proved at two sizes, TRACK_LINKS = 2 with LINK_TRACKS = 2 (``fu_vtx_bank``), and TRACK_LINKS = 5 with LINK_TRACKS = 48 (``fu_vtx_bank_links5``). A run of the same harness at TRACK_LINKS = 18 outside the suite (``sby`` on a copy of ``fu_vtx_bank_links5.sby`` with ``-G TRACK_LINKS=18``) passed in 221 s, which is too long for every CI run, so the suite keeps the five-link size, where the newest-ID tree already has an odd entry that passes a level unchanged.
 
 .. list-table:: Bank ownership proof
    :header-rows: 1
@@ -125,7 +125,7 @@ The properties of the bank ownership proof are listed below. The same harness is
      - prove, abc pdr
      - unbounded
      - pass
-     - 275 s at 2 links, 368 s at 5 links
+     - 55 s at 2 links, 58 s at 5 links
    * - ``a_read_no_write_pending``: while the merge reads, no link has an update in H1 for the bank that it reads.
      - fu_formal_vtx_bank
      - prove, abc pdr
@@ -166,8 +166,8 @@ The properties of the bank ownership proof are listed below. The same harness is
      - fu_formal_vtx_bank
      - cover, smtbmc yices, 2 links
      - 80
-     - all reached, the second flip at step 69
-     - 81 s
+     - all reached, the second flip at step 70
+     - 27 s
 
 Together the two proofs give the data property of the histogram. The partial histogram proof shows that each link's bank holds the exact saturated sums of the tracks issued to it since its last header, for every sequence of inputs that the bank ownership proof shows fu_vtx_in and fu_vtx_merge produce. The bank ownership proof shows that those tracks are the tracks of the event that the merge reads, that all of them land before the first read, and that nothing writes or clears the bank until the last read.
 
@@ -238,14 +238,14 @@ The proofs leave the following to simulation.
 * The partial histogram proof uses the flop RAM. The macro path of ``fu_ram_1r1w`` (``FU_ASAP7_MACROS``) is not in any proof, and ``a_no_read_during_write`` stands for its undefined read-during-write result.
 * The bank ownership proof cuts the RAM read data, so the adder trees, the merge group outputs, the event descriptor fields other than the bank, and the HIST_SATURATE flag of the merge are not proved.
 * The outputs of fu_vtx_csr are cut. ENABLE and the configuration are free in every cycle, which includes every sequence the register file can drive. The staging and commit rules are not proved.
-* The units see the synchronized reset of fu_vtx_top, so a unit reset in the bank ownership proof lasts at least three cycles, as it does in the design. A unit reset of one or two cycles is not in that proof.
+* The units see the synchronized reset of fu_vtx_top, which is low for as many cycles as ``rst_n`` is sampled low. The bank ownership proof therefore includes unit resets of every length from one cycle, as the design has them. The proof starts from the state that the first reset leaves and says nothing of the cycles before it.
 * fu_vtx_peak has only the proof that mutant v34 is equivalent to it, which shows nothing of its own function. fu_vtx_centroid, fu_vtx_out and fu_vtx_csr have no proof.
 * The bank ownership proof holds at TRACK_LINKS = 2 and 5 in the suite, and at 18 in one run outside it, with OUTPUT_LINKS = 1. OUTPUT_LINKS does not reach the histogram path.
 
 Simulation checkers
 ===================
 
-Each proof of the histogram is restated as concurrent assertions in a checker that binds into the design. The mutant proof compares two copies of one unit and has no simulation form. ``dv/vtx/run_test.sh`` builds the two files into the testbench with the checkers of ``dv/vtx/checkers``. The histogram checker keeps a shadow of every bin of both banks rather than one tracked bin. The bank checker is bound into fu_vtx_top and reads its units by name, with the ownership and epoch models of the proof, and it states the merge schedule with sequences (``in_accept |-> ##3`` the first read, then one word per cycle). With both bound next to the checkers of ``dv/vtx/checkers``, the 42 tests of ``dv/vtx/tests.list`` ran without an assertion failure and passed the model check.
+Each proof of the histogram is restated as concurrent assertions in a checker that binds into the design. The mutant proof compares two copies of one unit and has no simulation form. ``dv/vtx/run_test.sh`` builds the two files into the testbench with the checkers of ``dv/vtx/checkers``. The histogram checker keeps a shadow of every bin of both banks rather than one tracked bin. The bank checker is bound into fu_vtx_top and reads its units by name, with the ownership and epoch models of the proof, and it states the merge schedule with sequences (``in_accept |-> ##3`` the first read, then one word per cycle). With both bound next to the checkers of ``dv/vtx/checkers``, the 50 tests of ``dv/vtx/tests.list`` ran without an assertion failure and passed the model check.
 
 .. list-table:: Concurrent checkers
    :header-rows: 1

@@ -5,6 +5,7 @@
 
 import argparse
 
+from fu_block_model import RESET_RELEASE_EDGES
 from fu_log_check import BIT, HEX16, LogChecker, LogReader, check, event_result, parse_apb, parse_bit, parse_common
 
 GLOBAL_REPORT_LIMIT = 60
@@ -104,14 +105,33 @@ class BlockChecker(LogChecker):
         self.apb_checked = 0
         self.words_checked = 0
         self.reset = 0
+        self.first_reset = None
         self.irq = None
         self.irq_failed = False
         self.next_cycle = 0
+        self.reset_cycles = set()
 
     def check_inputs(self, cycle, entry):
         pass
 
-    def check_apb(self, cycle, seen, expect, active_release):
+    def active(self, cycle):
+        """The logic is out of reset in cycle, the one after the last stepped at most."""
+        if cycle == self.next_cycle + 1:
+            return self.model.active_next()
+        return cycle not in self.reset_cycles
+
+    def completion_cycle(self, first_access, last):
+        """Cycle up to last in which a transfer completes, or None.
+
+        The transfer completes in the first cycle out of reset after a cycle
+        out of reset that samples it, from its first access cycle on.
+        """
+        for cycle in range(first_access + 1, last + 1):
+            if self.active(cycle - 1) and self.active(cycle):
+                return cycle
+        return None
+
+    def check_apb(self, cycle, seen, expect):
         write, address, data, strobes, error, setup = seen
         name = "%s %s" % ("write" if write else "read", self.register_name(address))
         completion = cycle + 1
@@ -119,9 +139,13 @@ class BlockChecker(LogChecker):
             self.fail(None, "apb cycle %d: %s %s while the logic is in reset" % (completion, name, self.apb_taken))
             return
         self.apb_checked += 1
-        if active_release is not None and setup >= active_release and completion != setup + 2:
-            self.fail(None, "apb cycle %d: %s set up in cycle %d took %d wait states, expected 1"
-                      % (completion, name, setup, completion - setup - 1))
+        expected_completion = self.completion_cycle(setup + 1, completion)
+        if expected_completion is None:
+            self.fail(None, "apb cycle %d: %s set up in cycle %d completed in a cycle in reset"
+                      % (completion, name, setup))
+        elif expected_completion != completion:
+            self.fail(None, "apb cycle %d: %s set up in cycle %d took %d wait states, expected completion in cycle %d"
+                      % (completion, name, setup, completion - setup - 1, expected_completion))
         if error != expect.error:
             self.fail(None, "apb cycle %d: %s data %08x strobes %x pslverr %d, expected %d%s"
                       % (completion, name, data, strobes, error, expect.error,
@@ -137,6 +161,8 @@ class BlockChecker(LogChecker):
         model = self.model
         if entry.reset is not None:
             self.reset = entry.reset
+            if self.reset == 0 and self.first_reset is None:
+                self.first_reset = cycle
         if entry.irq is not None:
             self.irq = entry.irq
         apb = None
@@ -145,11 +171,16 @@ class BlockChecker(LogChecker):
             apb = (write, address, data, strobes)
         self.check_inputs(cycle, entry)
         outputs, expected_irq, expect = model.step(cycle, self.reset, entry.words, apb)
-        if cycle == 0:
+        if not model.active_logic(cycle):
+            self.reset_cycles.add(cycle)
+        # At power-on the flops are unknown until the first reset has passed
+        # both synchronizer stages. The outputs are defined from the second
+        # cycle after the first one that ends with rst_n low.
+        if self.first_reset is None or cycle < self.first_reset + RESET_RELEASE_EDGES:
             return
         self.compare_outputs(cycle, entry, outputs)
         if self.irq is None:
-            self.fail(None, "no IRQ line at cycle 1")
+            self.fail(None, "no IRQ line at cycle %d, the first with defined outputs" % cycle)
             self.irq = expected_irq
         if self.irq != expected_irq:
             if not self.irq_failed:
@@ -158,7 +189,7 @@ class BlockChecker(LogChecker):
         else:
             self.irq_failed = False
         if entry.apb is not None:
-            self.check_apb(cycle, entry.apb, expect, model.release)
+            self.check_apb(cycle, entry.apb, expect)
 
     def run_until(self, last):
         """Replays every cycle up to last that is not replayed yet, and forgets them.

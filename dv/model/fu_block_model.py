@@ -112,6 +112,7 @@ class BlockModel:
         self.events = []
         self.release = None
         self.rst_n = 0
+        self.reset_stages = [0] * RESET_RELEASE_EDGES
         self.reset_state()
 
     # Reset
@@ -145,6 +146,10 @@ class BlockModel:
 
     def active_logic(self, cycle):
         return self.rst_n == 1 and self.release is not None and cycle >= self.release
+
+    def active_next(self):
+        """The logic is out of reset in the cycle after the last one stepped."""
+        return self.reset_stages[0] == 1
 
     # Scheduling of edge effects
     def at_edge(self, cycle, action):
@@ -290,17 +295,18 @@ class BlockModel:
         Returns (outputs, irq, apb_expect), outputs as the block gives them;
         apb_expect is None when no transfer may be taken in this cycle.
         """
-        if rst_n == 0:
+        # Both edges of rst_n pass the synchronizer's stages, so the logic is
+        # in reset in cycle k when rst_n was sampled low at edge k - 2.
+        synchronized = self.reset_stages[0]
+        self.reset_stages = self.reset_stages[1:] + [rst_n]
+        if synchronized == 0:
             self.reset_state()
             self.rst_n = 0
             self.release = None
             return self.no_output(), 0, None
         if self.rst_n == 0:
             self.rst_n = 1
-            self.release = cycle + RESET_RELEASE_EDGES
-        if not self.active_logic(cycle):
-            self.previous_words = {}
-            return self.no_output(), self.irq(), None
+            self.release = cycle
 
         outputs = self.outputs.pop(cycle, self.no_output())
         irq = self.irq()

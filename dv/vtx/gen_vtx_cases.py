@@ -30,6 +30,7 @@ LATENCY        = 84
 RESET_CYCLES   = 8
 RELEASE_EDGES  = 2
 TRANSFER       = 3
+CLOCK_STEPS    = 8
 
 CONTROL        = 0x000
 STATUS         = 0x004
@@ -103,6 +104,7 @@ class Scenario:
         self.name = name
         self.beats = {link: [] for link in range(TRACK_LINKS)}
         self.apb = []
+        # (cycle, length) or (cycle, length, fall step, rise step)
         self.resets = []
         self.expect_emitted = None
         self.expect_discarded = None
@@ -231,7 +233,7 @@ class Scenario:
         ends = [last_apb + 4, last_beat + drain, self.apb_cursor]
         if self.last_close is not None:
             ends.append(self.last_close + drain)
-        for cycle, length in self.resets:
+        for cycle, length, *_ in self.resets:
             ends.append(cycle + length + 20)
         self.end = max(ends) if self.end is None else self.end
         if self.expect_emitted is None and self.count_emitted:
@@ -245,8 +247,15 @@ class Scenario:
             out.append("EXPECT_EMITTED %d" % self.expect_emitted)
         if self.expect_discarded is not None:
             out.append("EXPECT_DISCARDED %d" % self.expect_discarded)
-        for cycle, length in sorted(self.resets):
-            out.append("R %d %d" % (cycle, length))
+        previous = RESET_CYCLES
+        for reset in sorted(self.resets):
+            cycle, length = reset[:2]
+            if cycle <= previous:
+                raise ValueError("reset at cycle %d does not start after the previous one has ended" % cycle)
+            previous = cycle + length
+            if any(not 0 < step < CLOCK_STEPS for step in reset[2:]):
+                raise ValueError("reset at cycle %d has a step outside the cycle" % cycle)
+            out.append("R " + " ".join("%d" % value for value in reset))
         previous = 0
         for cycle, kind, address, data, strobes in sorted(self.apb, key=lambda entry: entry[0]):
             if cycle < previous + TRANSFER:

@@ -6,11 +6,11 @@
 import pathlib
 import sys
 
-from gen_vtx_cases import (ACTIVE_OFFSET, COMMIT, CONFIG_ID, CONTROL, DISCARD_COUNT, ENABLE, EVENT_COUNT,
-                           EVENT_INTERVAL, IRQ_ENABLE, LAST_EVENT, LAST_SUM0, LAST_SUM1, LAST_VERTEX, LATENCY,
-                           LINK_TRACKS, OUTPUT_MODE, PT_CAP, READABLE, RELEASE_EDGES, RESET_CYCLES, STATUS, STICKY,
-                           STICKY_ALL, TRACK_LINKS, TRACK_SELECT, TRANSFER, VERTEX_MIN_SUM, WINDOW, bin_z0, header,
-                           track)
+from gen_vtx_cases import (ACTIVE_OFFSET, CLOCK_STEPS, COMMIT, CONFIG_ID, CONTROL, DISCARD_COUNT, ENABLE,
+                           EVENT_COUNT, EVENT_INTERVAL, IRQ_ENABLE, LAST_EVENT, LAST_SUM0, LAST_SUM1, LAST_VERTEX,
+                           LATENCY, LINK_TRACKS, OUTPUT_MODE, PT_CAP, READABLE, RELEASE_EDGES, RESET_CYCLES, STATUS,
+                           STICKY, STICKY_ALL, TRACK_LINKS, TRACK_SELECT, TRANSFER, VERTEX_MIN_SUM, WINDOW, bin_z0,
+                           header, track)
 
 sys.path.append(str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
@@ -574,7 +574,7 @@ def recipe_idle_commit(s):
 def recipe_reset_mid_traffic(s):
     rng = s.rng
     s.configure({WINDOW: 2})
-    for offset in s.case.get("offsets", "-30 2 40 83 84").split():
+    for offset in s.case.get("offsets", "-30 1 2 40 81 82 83 84").split():
         offset = int(offset)
         s.event(random_event_links(s, occupancy=20))
         _, close = s.event(random_event_links(s, occupancy=20), accepted=False)
@@ -595,6 +595,63 @@ def recipe_reset_mid_traffic(s):
         s.last_close += 2
     s.event(random_event_links(s, occupancy=20))
     s.count_emitted = False
+
+
+# Resets of the block alone: anchor, offset of the first edge A that samples
+# rst_n low, edges low, and the steps of the cycle at which rst_n falls and
+# rises. A close anchor counts from the close C of an event, an access anchor
+# from the first access cycle of a transfer in flight.
+RESETS_ALONE = (
+    ("close", LATENCY, 3, 3, 5),      # vertex word with tvalid and tlast on the links
+    ("close", LATENCY - 1, 2, 6, 2),  # header word on the links, the frame leaves whole
+    ("close", LATENCY - 2, 4, 1, 7),  # header leaves in A + 1, the vertex word is cut
+    ("close", 30, 1, 7, 1),           # sampled low at one edge alone
+    ("close", -10, 2, 5, 3),          # frames filling
+    ("access", 0, 2, 2, 6),           # taken in A, completes in A + 1
+    ("access", -1, 3, 5, 4),          # taken in A + 1, completes after release
+    ("access", 1, 1, 4, 4),           # completes in A, one edge low
+)
+
+
+def recipe_reset_alone(s):
+    """Resets of the vertex finder alone while its links and APB host run on.
+
+    The event before each reset leaves an out-of-range word, so irq is high
+    when the reset comes. Frames of the next event run through the reset.
+    """
+    rng = s.rng
+    s.configure({WINDOW: 2})
+    for anchor, offset, length, fall, rise in RESETS_ALONE:
+        if not (0 < fall < CLOCK_STEPS and 0 < rise < CLOCK_STEPS):
+            raise ValueError("reset steps %d and %d outside the cycle" % (fall, rise))
+        closes = []
+        for _ in range(2):
+            links = random_event_links(s, occupancy=12)
+            links[rng.randrange(TRACK_LINKS)].append(track(40, 0, reserved=1, rng=rng))
+            _, close = s.event(links, accepted=False)
+            closes.append(close)
+        if anchor == "close":
+            first = closes[-1] + offset
+        else:
+            access = closes[-1] + 40
+            first = access + offset
+            if offset < 0:
+                s.write(access, IRQ_ENABLE, 0x15)
+            else:
+                s.read(access, rng.choice((EVENT_COUNT, STICKY, LAST_EVENT)))
+        # An event leaves whole when its vertex word is out by cycle A + 1
+        s.emitted += sum(1 for close in closes if close + LATENCY <= first + 1)
+        s.resets.append((first, length, fall, rise))
+        release = first + length
+        if first > closes[-1] + 8:
+            s.event(random_event_links(s, occupancy=10), gap=release + 6 - closes[-1], start=first - 6,
+                    accepted=False)
+        s.apb_cursor = max(s.apb_cursor, release + RELEASE_EDGES + 6)
+        s.write(s.apb_cursor, IRQ_ENABLE, STICKY_ALL)
+        s.write(s.apb_cursor + TRANSFER, CONTROL, ENABLE)
+        s.apb_cursor += 8
+        s.last_close = max(s.apb_cursor, s.last_close)
+    s.event(random_event_links(s, occupancy=12))
 
 
 def recipe_apb_after_reset(s):
@@ -900,6 +957,7 @@ RECIPES = {
     "idle_commit": recipe_idle_commit,
     "reset_mid_traffic": recipe_reset_mid_traffic,
     "apb_after_reset": recipe_apb_after_reset,
+    "reset_alone": recipe_reset_alone,
     "registers": recipe_registers,
     "sticky_irq": recipe_sticky_irq,
     "review_window1_split": recipe_review_window1_split,

@@ -46,18 +46,8 @@ module fu_vtx_csr_checker #(
   // ---------------------------------------------------------------------------
   // APB handshake
   // ---------------------------------------------------------------------------
-  // The response flops hold the simulator's initial values until the reset
-  // acts, which is after the first edge when the reset starts low.
-  reg powered;
-
-  initial powered = 1'b0;
-
-  always @(posedge clk) begin
-    powered <= 1'b1;
-  end
-
   a_ready_low_in_reset :
-  assert property (@(posedge clk) disable iff (!powered) !rst_n |-> !apb_pready);
+  assert property (@(posedge clk) !rst_n |-> !apb_pready);
 
   a_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({apb_pready, apb_pslverr}));

@@ -58,19 +58,10 @@ module fu_vtx_out_checker #(
   wire header_cycle = centroid_seen && (centroid_age == HEADER_DELAY);
   wire vertex_cycle = centroid_seen && (centroid_age == VERTEX_DELAY);
 
-  // An asynchronous reset that is low from the start of a simulation has no
-  // falling edge, so the registers take it at the first clock edge. The check
-  // starts one edge later.
-  reg  reset_at_last_edge;
-
-  initial reset_at_last_edge = 1'b0;
-
-  always @(posedge clk) begin
-    reset_at_last_edge <= !rst_n;
-  end
-
+  // The synchronized reset changes just after a rising edge and clears the
+  // output flops at once, so every edge that samples it low sees them clear.
   a_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n && reset_at_last_edge |-> vertex_tvalid == '0 && vertex_tlast == '0);
+  assert property (@(posedge clk) !rst_n |-> vertex_tvalid == '0 && vertex_tlast == '0);
 
   a_valid_in_frame_cycles :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -93,12 +93,19 @@ module fu_formal_vtx_bank #(
   // ---------------------------------------------------------------------------
   // Reset at the start
   // ---------------------------------------------------------------------------
-  // The units see the synchronized reset of fu_vtx_top, which falls with
-  // rst_n and rises two edges after it.
-  reg first_cycle = 1'b1;
+  // The units see the synchronized reset of fu_vtx_top, which follows both
+  // edges of rst_n two edges later. The synchronizer stages have no reset,
+  // so rst_n is held low at the edges ending cycles 0 and 1. Every flop holds
+  // its reset value from cycle 2, where the checks start.
+  localparam [1:0] START_CYCLE = 2'd2;
+
+  reg [1:0] start_count = 2'd0;
+  wire started = start_count == START_CYCLE;
 
   always @(posedge clk) begin
-    first_cycle <= 1'b0;
+    if (!started) begin
+      start_count <= start_count + 1'b1;
+    end
   end
 
   // ENABLE as the register file drives it: clear in reset, and the set
@@ -114,7 +121,7 @@ module fu_formal_vtx_bank #(
   end
 
   always @(*) begin
-    if (first_cycle) begin
+    if (!started) begin
       assume (!rst_n);
     end
     if (!unit_rst_n) begin
@@ -268,7 +275,7 @@ module fu_formal_vtx_bank #(
       end
 
       always @(*) begin
-        if (!first_cycle && unit_rst_n) begin
+        if (started && unit_rst_n) begin
           // Inputs that the histogram proof assumes
           a_header_object_exclusive : assert (!(object_h0 && header_h0));
           a_object_bin : assert (!object_h0 || (lane_h0 < VTX_LANES && bin_h0 < VTX_BINS));
@@ -299,7 +306,7 @@ module fu_formal_vtx_bank #(
   // Properties of the event
   // ---------------------------------------------------------------------------
   always @(*) begin
-    if (!first_cycle && unit_rst_n) begin
+    if (started && unit_rst_n) begin
       a_merge_not_fill : assert (!merge_read_enable || merge_read_bank != in_fill_bank);
       a_merge_owned : assert (!merge_read_enable || (owned[merge_read_bank] && !accept_q));
       a_merge_schedule : assert (merge_read_enable == reading_due);
@@ -327,7 +334,7 @@ module fu_formal_vtx_bank #(
   endgenerate
 
   always @(*) begin
-    if (!first_cycle && unit_rst_n) begin
+    if (started && unit_rst_n) begin
       c_flip_in_flight : cover (accept_q && object_in_flight != 0);
       c_merge_with_writes : cover (merge_read_enable && write_other_bank != 0);
       c_second_flip : cover (in_accept && accept_count == 2'd1);

@@ -51,6 +51,7 @@ class Bench:
         self.irq = {}
         self.reset_cycles = reset_cycles
         self.release = reset_cycles
+        self.low = set()
         self.run_to(reset_cycles + 3)
 
     def word(self, cycle, link, data, last=0):
@@ -81,7 +82,7 @@ class Bench:
     def run_to(self, last):
         while self.cycle <= last:
             cycle = self.cycle
-            rst_n = 0 if cycle < self.reset_cycles else 1
+            rst_n = 0 if cycle < self.reset_cycles or cycle in self.low else 1
             outputs, irq, expect = self.model.step(cycle, rst_n, self.words.get(cycle, {}), self.apb.get(cycle))
             self.outputs[cycle] = outputs
             self.irq[cycle] = irq
@@ -480,12 +481,37 @@ class Timing(unittest.TestCase):
         self.assertEqual((bench.output(close + 63 + 83)[0] >> 24) & 0x7FFFF, 18 * 50)
 
     def test_apb_in_reset(self):
+        # rst_n low at edge A = 100 alone: normal through A + 1, reset in
+        # A + 2, and R = 101 gives the logic back from edge R + 2
         bench = Bench(reset_cycles=4)
-        self.assertIsNone(bench.model.step(100, 0, {}, (False, vm.STATUS, 0, 0))[2])
-        self.assertIsNone(bench.model.step(101, 1, {}, (False, vm.STATUS, 0, 0))[2])
+        self.assertIsNotNone(bench.model.step(100, 0, {}, (False, vm.STATUS, 0, 0))[2])
+        self.assertIsNotNone(bench.model.step(101, 1, {}, (False, vm.STATUS, 0, 0))[2])
         self.assertIsNone(bench.model.step(102, 1, {}, (False, vm.STATUS, 0, 0))[2])
         expect = bench.model.step(103, 1, {}, (False, vm.STATUS, 0, 0))[2]
         self.assertEqual(expect.data, 0x6)
+
+    def test_reset_assert_edges(self):
+        # A reset first sampled at edge A shows from cycle A + 2, so a frame
+        # keeps the words that leave by cycle A + 1.
+        for offset, words in ((-3, 0), (-2, 1), (-1, 2), (0, 2)):
+            bench = Bench()
+            bench.setup({vm.IRQ_ENABLE: vm.FLAG_MASK})
+            close = bench.cycle + 70
+            bench.event(close, 4, {0: [track(3, z0_of_bin(9), eta=-512)]})
+            first = close + vm.LATENCY + offset
+            bench.low = {first, first + 1, first + 2}
+            bench.read(first + 1, vm.EVENT_COUNT)
+            bench.read(first + 4, vm.STATUS)
+            bench.run_to(first + 8)
+            seen = [bench.output(cycle) for cycle in (close + 83, close + 84)]
+            self.assertEqual(sum(word is not None for word in seen), words)
+            self.assertEqual(bench.irq[first + 1], 1)
+            self.assertEqual(bench.irq[first + 2], 0)
+            self.assertEqual(bench.expects[first + 1].data, int(offset == 0))
+            self.assertIsNone(bench.expects[first + 4])
+            self.assertFalse(bench.model.active_logic(first + 4))
+            self.assertTrue(bench.model.active_logic(first + 5))
+            self.assertEqual(bench.model.events[0].fate, "emitted" if offset >= -1 else "reset")
 
 
 if __name__ == "__main__":

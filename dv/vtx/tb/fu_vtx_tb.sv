@@ -14,6 +14,20 @@ module fu_vtx_tb;
   `include "fu_vtx_tb_harness.svh"
 
   // ---------------------------------------------------------------------------
+  // Power-on
+  // ---------------------------------------------------------------------------
+  // The flops hold unknown values until edge A + 1, A the first edge that
+  // samples rst_n low. Assertions run from edge A + 2, the first at which
+  // the datasheet defines the outputs.
+  initial begin : power_on
+    $assertoff;
+    do @(posedge clk); while (vertex_bus.rst_n);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin : sequence_run
@@ -37,7 +51,10 @@ module fu_vtx_tb;
     vertex_log_open(log_path, scenario.test_name, scenario.seed);
 
     reset_start(scenario.reset_cycles);
-    foreach (scenario.resets[index]) reset_pulse(scenario.resets[index].cycle, scenario.resets[index].length);
+    foreach (scenario.resets[index]) begin
+      reset_pulse(scenario.resets[index].cycle, scenario.resets[index].length, scenario.resets[index].fall,
+                  scenario.resets[index].rise);
+    end
 
     while (vertex_bus.cycle < scenario.end_cycle) @(posedge clk);
     vertex_logger.finish();

@@ -19,22 +19,25 @@ fu_vtx_tb_if #(
 // -----------------------------------------------------------------------------
 // Clock and cycle count
 // -----------------------------------------------------------------------------
-// The first rising edge ends cycle 0, at time 2. The reset falls at time 1,
-// before any edge.
+// A cycle lasts CLOCK_STEPS time steps, so a reset can fall or rise at any
+// step inside a cycle. The first rising edge ends cycle 0, at time
+// CLOCK_STEPS. The reset falls at time 1, before any edge.
+localparam int unsigned CLOCK_HIGH = fu_vtx_tb_pkg::CLOCK_STEPS / 2;
+
 initial begin : clock_run
   int unsigned cycle;
   cycle = 0;
   count_cycle(cycle);
-  #2;
+  #(fu_vtx_tb_pkg::CLOCK_STEPS);
   clk = 1'b1;
-  #1;
+  #(CLOCK_HIGH);
   clk = 1'b0;
   forever begin
-    #1;
+    #(fu_vtx_tb_pkg::CLOCK_STEPS - CLOCK_HIGH);
     cycle++;
     count_cycle(cycle);
     clk = 1'b1;
-    #1;
+    #(CLOCK_HIGH);
     clk = 1'b0;
   end
 end
@@ -120,11 +123,11 @@ end
 // -----------------------------------------------------------------------------
 // Reset
 // -----------------------------------------------------------------------------
-// Both edges of rst_n fall in the middle of a cycle, away from the clock,
-// so the assertion acts asynchronously and the release reaches the
-// synchronizer at the next rising edge.
+// Both edges of rst_n fall inside a cycle, away from the rising clock edge,
+// so each edge of rst_n reaches the synchronizer at the next rising edge.
 
-// rst_n is low from time 1 to the middle of cycle length - 1
+// rst_n is low from time 1 to the middle of cycle length, so it is sampled
+// low at edges 0 to length - 1
 task automatic reset_start(int unsigned length);
   #1;
   vertex_bus.rst_n = 1'b0;
@@ -133,15 +136,25 @@ task automatic reset_start(int unsigned length);
   vertex_bus.rst_n = 1'b1;
 endtask
 
-// rst_n is low in cycles first to first + length - 1
-task automatic reset_pulse(int unsigned first, int unsigned length);
+// rst_n falls fall steps into cycle first and rises rise steps into cycle
+// first + length, so it is sampled low at edges first to first + length - 1.
+// Both steps are checked to lie inside the cycle, so neither delay is zero.
+/* verilator lint_off ZERODLY */
+task automatic reset_pulse(int unsigned first, int unsigned length, int unsigned fall = CLOCK_HIGH,
+                           int unsigned rise = CLOCK_HIGH);
+  if (vertex_bus.cycle + 1 >= first || length == 0 || fall == 0 || fall >= fu_vtx_tb_pkg::CLOCK_STEPS
+      || rise == 0 || rise >= fu_vtx_tb_pkg::CLOCK_STEPS) begin
+    $fatal(1, "reset of %0d cycles at cycle %0d, steps %0d and %0d, cannot be driven from cycle %0d", length,
+           first, fall, rise, vertex_bus.cycle + 1);
+  end
   while (vertex_bus.cycle + 1 < first) @(posedge clk);
-  @(negedge clk);
+  #(fall);
   vertex_bus.rst_n = 1'b0;
   while (vertex_bus.cycle + 1 < first + length) @(posedge clk);
-  @(negedge clk);
+  #(rise);
   vertex_bus.rst_n = 1'b1;
 endtask
+/* verilator lint_on ZERODLY */
 
 // -----------------------------------------------------------------------------
 // Track drivers and APB host

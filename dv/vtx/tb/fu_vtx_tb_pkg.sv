@@ -11,6 +11,9 @@ package fu_vtx_tb_pkg;
   localparam int LINK_TRACKS = 48;
   localparam int OUTPUT_LINKS = 3;
 
+  // Time steps of one clock cycle
+  localparam int unsigned CLOCK_STEPS = 8;
+
   // ---------------------------------------------------------------------------
   // Transactions
   // ---------------------------------------------------------------------------
@@ -31,6 +34,8 @@ package fu_vtx_tb_pkg;
   typedef struct {
     int unsigned cycle;
     int unsigned length;
+    int unsigned fall;
+    int unsigned rise;
   } reset_action_t;
 
   typedef virtual fu_vtx_tb_if #(

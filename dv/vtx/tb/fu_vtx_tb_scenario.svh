@@ -19,15 +19,17 @@ class fu_vtx_tb_scenario;
   local string                 tokens      [$];
   local int unsigned           last_beat   [TRACK_LINKS];
   local int unsigned           last_apb;
+  local int unsigned           last_reset_end;
 
   function new();
-    test_name    = "unnamed";
-    seed         = 1;
-    reset_cycles = 8;
-    end_cycle    = 0;
-    beat_count   = 0;
-    last_apb     = 0;
-    apb_actions  = new();
+    test_name      = "unnamed";
+    seed           = 1;
+    reset_cycles   = 8;
+    end_cycle      = 0;
+    beat_count     = 0;
+    last_apb       = 0;
+    last_reset_end = 0;
+    apb_actions    = new();
     foreach (beats[link]) begin
       beats[link]     = new();
       last_beat[link] = 0;
@@ -78,15 +80,20 @@ class fu_vtx_tb_scenario;
   // ---------------------------------------------------------------------------
   // TEST name, SEED n, RESET_CYCLES n, END cycle, EXPECT_EMITTED n and
   // EXPECT_DISCARDED n (for the checker), W cycle link data last,
-  // A cycle W address data strobes, A cycle R address, R cycle length.
-  // Cycles are absolute. An A line gives the access cycle of the transfer,
-  // whose setup phase is the cycle before it. Beats of one link and
-  // transfers come in increasing cycle order.
+  // A cycle W address data strobes, A cycle R address, R cycle length
+  // [fall rise]. Cycles are absolute. An A line gives the access cycle of
+  // the transfer, whose setup phase is the cycle before it. An R line holds
+  // rst_n low at edges cycle to cycle + length - 1. It falls fall time steps
+  // after the edge that starts cycle and rises rise steps after the edge
+  // that starts cycle + length, both from 1 to CLOCK_STEPS - 1 and the
+  // falling clock edge when not given. Beats of one link, transfers and
+  // resets come in increasing cycle order.
   function void load(string file_path);
     int          file;
-    int unsigned link;
-    link_beat_t  beat;
-    apb_action_t action;
+    int unsigned   link;
+    link_beat_t    beat;
+    apb_action_t   action;
+    reset_action_t reset;
 
     path = file_path;
     file = $fopen(path, "r");
@@ -149,8 +156,18 @@ class fu_vtx_tb_scenario;
           void'(apb_actions.try_put(action));
         end
         "R": begin
-          expect_count(3);
-          resets.push_back('{cycle: decimal(1), length: decimal(2)});
+          if (tokens.size() != 3) expect_count(5);
+          reset.cycle  = decimal(1);
+          reset.length = decimal(2);
+          reset.fall   = tokens.size() == 5 ? decimal(3) : CLOCK_STEPS / 2;
+          reset.rise   = tokens.size() == 5 ? decimal(4) : CLOCK_STEPS / 2;
+          if (reset.length == 0) fail("has a reset of no cycles");
+          if (reset.fall == 0 || reset.fall >= CLOCK_STEPS || reset.rise == 0 || reset.rise >= CLOCK_STEPS) begin
+            fail("has a reset step outside the cycle");
+          end
+          if (reset.cycle <= last_reset_end) fail("does not start after the previous reset has ended");
+          last_reset_end = reset.cycle + reset.length;
+          resets.push_back(reset);
         end
         default: fail("is not understood");
       endcase

@@ -48,6 +48,16 @@ module fu_vtx_hist_tb;
     forever #5 clk = ~clk;
   end
 
+  // The unit's flops hold unknown values until the first rising edge with
+  // rst_n low resets them. Assertions run from the next edge, the first at
+  // which the outputs are defined.
+  initial begin : power_on
+    $assertoff;
+    do @(posedge clk); while (rst_n);
+    @(negedge clk);
+    $asserton;
+  end
+
   task automatic report_error(input string message);
     errors++;
     if (errors <= 30) $display("cycle %0d ERROR %s", cycle, message);
