@@ -212,7 +212,8 @@ class Checker(LogChecker):
         write, address, data, strobes, error = seen
         name = "%s %04x" % ("W" if write else "R", address)
         if expect is None:
-            self.fail(None, "apb cycle %d: %s decided while in reset" % (cycle, name))
+            self.fail(None, "apb cycle %d: %s completes with edge %d, where the logic is in reset"
+                      % (cycle, name, cycle + 1))
             return
         if error != expect.error:
             self.fail(None, "apb cycle %d: %s pslverr %d, expected %d" % (cycle, name, error, expect.error))

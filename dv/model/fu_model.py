@@ -23,7 +23,7 @@ PUPPI_SUM_MAX           = 16777215
 DR2_DELTA_MAX           = 127
 CHARGED_WEIGHT          = 255
 DROPS_MAX               = 255
-RESET_RELEASE_EDGES     = 2
+RESET_STAGES            = 2
 
 LINKS = ("track", "hadronic", "em", "muon", "vertex")
 
@@ -874,7 +874,7 @@ class FuModel:
         self.events = []
         self.tready = 0
         self.rst_n = 0
-        self.release = None
+        self.rst_n_changes = []
         self.in_reset = True
         self.wakes = []
         self.last_tvalid_edge = None
@@ -885,8 +885,9 @@ class FuModel:
         for bank in self.banks:
             bank.reset_registers()
         for record in getattr(self, "in_flight", []):
-            record.fate = "reset"
-            record.end = cycle
+            if record.fate == "pending":
+                record.fate = "reset"
+                record.end = cycle
         for _, record, _, _, _ in getattr(self, "latches", []):
             if record.fate == "pending":
                 record.fate = "reset"
@@ -913,21 +914,30 @@ class FuModel:
         self.last_tvalid_edge = None
 
     def set_rst_n(self, cycle, value):
+        """rst_n as sampled at edge `cycle`, low before the first sample."""
         if value == self.rst_n:
             return
         self.rst_n = value
-        if value == 0:
-            self.reset_state(cycle)
-            self.in_reset = True
-            self.release = None
-        else:
-            self.release = cycle + RESET_RELEASE_EDGES
-            self.wake(self.release)
+        self.rst_n_changes.append((cycle, value))
+        for stage in range(1, RESET_STAGES + 1):
+            self.wake(cycle + stage)
 
-    def logic_active(self, cycle):
-        if self.in_reset and self.release is not None and cycle >= self.release:
-            self.in_reset = False
-        return not self.in_reset
+    def rst_n_at(self, cycle):
+        value = 0
+        for change, level in self.rst_n_changes:
+            if change > cycle:
+                break
+            value = level
+        return value
+
+    def working_edge(self, cycle):
+        """True when the state after edge `cycle` is not the reset state.
+
+        Both edges of rst_n pass the synchronizer's stages, so the flops leave
+        reset at the first edge whose two previous edges sampled rst_n high,
+        and are cleared with the edge after the first one that samples it low.
+        """
+        return all(self.rst_n_at(cycle - stage) for stage in range(1, RESET_STAGES + 1))
 
     # Scheduling of check points
     def wake(self, cycle):
@@ -1326,8 +1336,11 @@ class FuModel:
         Returns (handshake, tvalid, present, apb_expect); handshake is
         (tdata, tlast, record) or None, apb_expect is None when in reset.
         """
-        if not self.logic_active(cycle):
-            return None, False, None, None
+        working = self.working_edge(cycle)
+        if self.in_reset:
+            if not working:
+                return None, False, None, None
+            self.in_reset = False
         expect = None
         action = None
         self.sticky_rise(cycle - 1)
@@ -1342,4 +1355,10 @@ class FuModel:
         if action is not None:
             self.apply_write(cycle, action)
         self.sticky_rise(cycle)
+        if not working:
+            # The outputs of this cycle come from the state before the edge, so
+            # they are normal, but a transfer decided here cannot complete.
+            self.reset_state(cycle)
+            self.in_reset = True
+            expect = None
         return handshake, tvalid, present, expect

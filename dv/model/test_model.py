@@ -426,6 +426,77 @@ class EnableTest(unittest.TestCase):
         self.assertEqual(bench.model.events[0].bank, 0)
 
 
+class ResetTest(unittest.TestCase):
+    """rst_n sampled low at edge A: normal through edge A + 1, reset from cycle A + 2."""
+
+    def reset(self, bench, length):
+        """Samples rst_n low at the bench's next edge A and high at A + length."""
+        first = bench.cycle
+        bench.model.set_rst_n(first, 0)
+        return first, first + length
+
+    def step_with_rst_n(self, bench, release, **arguments):
+        if bench.cycle == release:
+            bench.model.set_rst_n(release, 1)
+        return bench.step(**arguments)
+
+    def test_apb_through_assertion_and_release(self):
+        bench = Bench()
+        bench.write(fm.IRQ_ENABLE, 0x7FF)
+        first, release = self.reset(bench, 3)
+        self.assertIsNotNone(bench.write(fm.CONTROL, 1))
+        self.assertIsNone(bench.read(fm.CONTROL))
+        self.assertEqual(bench.cycle, first + 2)
+        for cycle in range(first + 2, release + 2):
+            self.assertIsNone(self.step_with_rst_n(bench, release, apb=(False, fm.CONTROL, 0, 0)))
+        self.assertEqual(bench.cycle, release + 2)
+        self.assertEqual(bench.read(fm.IRQ_ENABLE).data, 0)
+        self.assertEqual(bench.read(fm.CONTROL).data, 0)
+
+    def test_table_write_before_reset_is_kept(self):
+        bench = Bench()
+        self.assertEqual(bench.write(0x4400, 0x155).error, 0)
+        self.reset(bench, 2)
+        self.assertEqual(bench.write(0x4404, 0x0AA).error, 0)
+        bench.step()
+        release = bench.cycle - 1
+        bench.model.set_rst_n(release, 1)
+        bench.step_to(release + 2)
+        self.assertEqual(bench.read(0x4400).data, 0x155)
+        self.assertEqual(bench.read(0x4404).data, 0x0AA)
+
+    def test_single_edge_pulse(self):
+        bench = Bench()
+        first, release = self.reset(bench, 1)
+        self.assertIsNotNone(self.step_with_rst_n(bench, release, apb=(False, fm.CONTROL, 0, 0)))
+        self.assertIsNone(self.step_with_rst_n(bench, release, apb=(False, fm.CONTROL, 0, 0)))
+        self.assertIsNone(bench.read(fm.CONTROL))
+        self.assertEqual(bench.cycle, release + 2)
+        self.assertIsNotNone(bench.read(fm.CONTROL))
+
+    def test_handshake_in_cycle_a_plus_1(self):
+        for offset, fate in ((1, "emitted"), (2, "reset")):
+            bench = Bench()
+            bench.write(fm.CONTROL, 1)
+            close = bench.empty_event(1, fm.RESERVED)
+            bench.step_to(close + fm.LATENCY - offset, tready=1)
+            self.reset(bench, 4)
+            bench.step_to(close + fm.LATENCY + 4, tready=1)
+            self.assertEqual([cycle for cycle, _, _ in bench.handshakes],
+                             [close + fm.LATENCY] if fate == "emitted" else [], offset)
+            self.assertEqual(bench.model.events[0].fate, fate, offset)
+
+    def test_close_at_a_plus_1_is_lost(self):
+        bench = Bench()
+        bench.write(fm.CONTROL, 1)
+        first, _ = self.reset(bench, 6)
+        bench.step()
+        bench.empty_event(1, fm.RESERVED)
+        bench.empty_event(2, fm.RESERVED)
+        self.assertEqual([(record.event_id, record.fate, record.end) for record in bench.model.events],
+                         [(1, "reset", first + 1)])
+
+
 class CheckerTimingTest(unittest.TestCase):
     """The log checker takes a sticky rise only in its own cycle."""
 

@@ -20,6 +20,7 @@ class fu_tb_event;
   apb_action_t           apb_actions  [         $];
   int                    reset_offsets[         $];
   int unsigned           reset_lengths[         $];
+  int unsigned           reset_percents[        $];
   int                    ready_low_offsets[     $];
   int unsigned           ready_low_lengths[     $];
   int unsigned           planned_close;

@@ -11,9 +11,9 @@ interface fu_tb_if (
   int unsigned        cycle;
   logic               rst_n;
 
-  logic        [63:0] link_tdata  [5];
-  logic               link_tvalid [5];
-  logic               link_tlast  [5];
+  logic        [63:0] link_tdata      [5];
+  logic               link_tvalid     [5];
+  logic               link_tlast      [5];
 
   logic        [63:0] out_tdata;
   logic               out_tvalid;
@@ -36,5 +36,12 @@ interface fu_tb_if (
   logic               apb_pslverr;
 
   logic               irq;
+
+  // tb_top sets outputs_defined from edge A + 2 of the first reset on. The
+  // sink reads it through a virtual interface, which Verilator does not count
+  // as a reader.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bit                 outputs_defined;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endinterface

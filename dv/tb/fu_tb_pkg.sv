@@ -47,6 +47,7 @@ package fu_tb_pkg;
   typedef struct {
     int unsigned cycle;
     int unsigned length;
+    int unsigned percent;
   } reset_action_t;
 
   typedef enum int {

@@ -130,11 +130,15 @@ class fu_tb_scenario;
   // Outside an event: TEST name, SEED n, RESET_CYCLES n, DRAIN n, CLOSES n,
   // SINK profile, CONFIG W|R ..., EVENT id_hex gap, FINISH. Inside an event:
   // W link data_hex last, QUIET n, ALIGN, CLOSE link, BURST link, FIX link
-  // offset, STALL profile, APB offset W|R ..., RESET offset cycles,
-  // READY_LOW offset cycles, END_EVENT. Offsets count cycles from the
-  // event's planned close and may be negative. A fixed link sends its words
-  // in consecutive cycles ending at the close plus its offset. READY_LOW
-  // holds out_tready low over its cycles whatever the sink profile says.
+  // offset, STALL profile, APB offset W|R ..., RESET offset cycles
+  // [percent], READY_LOW offset cycles, END_EVENT. Offsets count cycles from
+  // the event's planned close and may be negative. A fixed link sends its
+  // words in consecutive cycles ending at the close plus its offset. RESET
+  // offset is the first edge that samples rst_n low, cycles the number of
+  // edges that do, and percent the point of the cycle before each of those
+  // edges at which rst_n changes (0, the default, is just after the rising
+  // edge). READY_LOW holds out_tready low over its cycles whatever the sink
+  // profile says.
   function void load(string file_path);
     int         file;
     bit         finished;
@@ -217,9 +221,12 @@ class fu_tb_scenario;
             current.apb_actions.push_back(apb_tokens(2));
           end
           "RESET": begin
-            expect_count(3, 3);
+            expect_count(3, 4);
+            if (decimal(2) < 1) fail();
+            if (tokens.size() == 4 && (decimal(3) < 0 || decimal(3) > 99)) fail();
             current.reset_offsets.push_back(decimal(1));
             current.reset_lengths.push_back(decimal(2));
+            current.reset_percents.push_back(tokens.size() == 4 ? decimal(3) : 0);
           end
           "READY_LOW": begin
             expect_count(3, 3);

@@ -75,7 +75,7 @@ class fu_tb_sink;
     forever begin
       @(posedge bus.clk);
       since_present++;
-      if (bus.out_tvalid && !previous_valid) begin
+      if (bus.outputs_defined && bus.out_tvalid && !previous_valid) begin
         event_id = int'(bus.out_tdata[15:0]);
         if (profiles.exists(event_id)) profile = profiles[event_id];
         else profile = default_profile;
@@ -83,7 +83,7 @@ class fu_tb_sink;
         budget_left   = profile.budget;
         since_present = 0;
       end
-      previous_valid = bus.out_tvalid;
+      previous_valid = bus.outputs_defined && bus.out_tvalid;
       ready = next_ready();
       foreach (low_first[index]) begin
         if (bus.cycle + 1 >= low_first[index] && bus.cycle + 1 < low_first[index] + low_length[index]) ready = 1'b0;

@@ -15,8 +15,11 @@ module tb_top;
 
   localparam int unsigned WATCHDOG_MARGIN = 20000;
   localparam int unsigned SETTLE_CYCLES = 4;
+  localparam int unsigned CLOCK_PERIOD = 100;
+  localparam int unsigned PORT_REPORT_LIMIT = 20;
 
   logic          clk = 1'b0;
+  time           rise_time = 0;
   int unsigned   watchdog_limit = 32'hFFFF_FFFF;
   int unsigned   initial_reset_cycles = 0;
   bit            initial_reset_done = 1'b0;
@@ -27,22 +30,41 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Clock and cycle count
   // ---------------------------------------------------------------------------
-  // The first rising edge is cycle 0, at time 2. The reset falls at time 1,
-  // so its edge reaches the synchronizer before any clock edge, and every flop
-  // is reset from cycle 1 on, whatever random value the simulator gave it.
+  // The first rising edge ends cycle 0, at time CLOCK_PERIOD, and edge k ends
+  // cycle k. The reset falls half a cycle before it, so edge 0 is the first
+  // that samples rst_n low, and every flop holds its reset value from cycle 2
+  // on, whatever random value the simulator gave it.
   initial begin
     bus.cycle = 0;
-    #2;
-    clk = 1'b1;
-    #1;
+    #CLOCK_PERIOD;
+    rise_time = $time;
+    clk       = 1'b1;
+    #(CLOCK_PERIOD / 2);
     clk = 1'b0;
     forever begin
-      #1;
+      #(CLOCK_PERIOD / 2);
       bus.cycle = bus.cycle + 1;
-      clk = 1'b1;
-      #1;
+      rise_time = $time;
+      clk       = 1'b1;
+      #(CLOCK_PERIOD / 2);
       clk = 1'b0;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Power-on window
+  // ---------------------------------------------------------------------------
+  // The flops keep their power-on values until the first reset has passed both
+  // synchronizer stages with edge A + 1. Assertions and the sink start at edge
+  // A + 2, the first edge at which the outputs are defined.
+  initial begin : power_on_window
+    bus.outputs_defined = 1'b0;
+    $assertoff;
+    do @(posedge clk); while (bus.rst_n !== 1'b0);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+    bus.outputs_defined = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -94,29 +116,70 @@ module tb_top;
   fu_tb_logger logger (.bus(bus));
 
   // ---------------------------------------------------------------------------
+  // Port-edge monitor
+  // ---------------------------------------------------------------------------
+  // Every output of fu_top may change only in the time step of a rising edge
+  // of clk, at power-on and at a reset too. The values given at time 0 are not
+  // a change.
+  int unsigned port_changes_off_edge = 0;
+
+  function automatic void port_changed(string port, string value);
+    if ($time == 0 || $time == rise_time) return;
+    port_changes_off_edge++;
+    if (port_changes_off_edge <= PORT_REPORT_LIMIT && rise_time == 0) begin
+      $display("port monitor: %s changed to %s at time %0t, before the first rising edge", port, value, $time);
+    end else if (port_changes_off_edge <= PORT_REPORT_LIMIT) begin
+      $display("port monitor: %s changed to %s at time %0t, %0t after the rising edge that ended cycle %0d", port,
+               value, $time, $time - rise_time, bus.cycle);
+    end
+  endfunction
+
+  always @(bus.out_tdata) port_changed("out_tdata", $sformatf("%016h", bus.out_tdata));
+  always @(bus.out_tvalid) port_changed("out_tvalid", $sformatf("%b", bus.out_tvalid));
+  always @(bus.out_tlast) port_changed("out_tlast", $sformatf("%b", bus.out_tlast));
+  always @(bus.apb_prdata) port_changed("apb_prdata", $sformatf("%08h", bus.apb_prdata));
+  always @(bus.apb_pready) port_changed("apb_pready", $sformatf("%b", bus.apb_pready));
+  always @(bus.apb_pslverr) port_changed("apb_pslverr", $sformatf("%b", bus.apb_pslverr));
+  always @(bus.irq) port_changed("irq", $sformatf("%b", bus.irq));
+
+  // ---------------------------------------------------------------------------
   // Reset control and watchdog
   // ---------------------------------------------------------------------------
+  // rst_n changes in the time step of edge k - 1 just after it, or percent of
+  // a cycle after that edge, so that edge k is the first to sample the new
+  // level. A reset is low at edges A to A + length - 1, and both of its
+  // changes come at the same point of their cycles.
+  task automatic drive_rst_n(int unsigned cycle, int unsigned percent, logic level);
+    if (bus.cycle + 1 > cycle || (bus.cycle + 1 == cycle && $time != rise_time)) begin
+      $fatal(1, "reset: rst_n %0b planned for edge %0d, now past edge %0d", level, cycle, bus.cycle);
+    end
+    while (bus.cycle + 1 < cycle) @(posedge clk);
+    if (percent == 0) begin
+      bus.rst_n <= level;
+    end else begin
+      // percent is 1 to 99 here, so the delay is never zero
+      /* verilator lint_off ZERODLY */
+      #(percent * CLOCK_PERIOD / 100);
+      /* verilator lint_on ZERODLY */
+      bus.rst_n = level;
+    end
+  endtask
+
   initial begin : reset_control
-    int unsigned release_cycle;
+    reset_action_t action;
     bus.rst_n = 1'b1;
-    #1;
+    #(CLOCK_PERIOD / 2);
     bus.rst_n = 1'b0;
     wait (initial_reset_cycles != 0);
     repeat (initial_reset_cycles) @(posedge clk);
     bus.rst_n <= 1'b1;
     @(posedge clk);
     initial_reset_done = 1'b1;
-    release_cycle      = 0;
     forever begin
-      if (reset_queue.size() != 0 && reset_queue[0].cycle <= bus.cycle + 1) begin
-        bus.rst_n <= 1'b0;
-        release_cycle = bus.cycle + 1 + reset_queue[0].length;
-        void'(reset_queue.pop_front());
-      end else if (release_cycle != 0 && release_cycle == bus.cycle + 1) begin
-        bus.rst_n <= 1'b1;
-        release_cycle = 0;
-      end
-      @(posedge clk);
+      wait (reset_queue.size() != 0);
+      action = reset_queue.pop_front();
+      drive_rst_n(action.cycle, action.percent, 1'b0);
+      drive_rst_n(action.cycle + action.length, action.percent, 1'b1);
     end
   end
 
@@ -193,7 +256,7 @@ module tb_top;
       end
       foreach (current.reset_offsets[index]) begin
         reset_queue.push_back('{cycle: int'(close) + current.reset_offsets[index],
-                              length: current.reset_lengths[index]});
+                              length: current.reset_lengths[index], percent: current.reset_percents[index]});
       end
       current.planned_close = close;
       previous_close = close;
@@ -310,6 +373,9 @@ module tb_top;
       $display("  read %04h = %08h", host.completed[index].address, host.completed[index].data);
     end
     if (host.check_failures != 0) $fatal(1, "%0d APB reads differ from the scenario", host.check_failures);
+    if (port_changes_off_edge != 0) begin
+      $fatal(1, "port monitor: %0d output changes away from a rising edge of clk", port_changes_off_edge);
+    end
     $finish;
   end
 

@@ -86,6 +86,8 @@ MUONS = SIZES["MUONS"]
 KEPT_NEUTRALS = 2 * SIZES["PAIR_UNITS"]
 CANDIDATES = SIZES["CANDIDATES"]
 EVENT_INTERVAL = 63
+# rst_n sampled low at edge A puts the logic in reset from cycle A + 2
+RESET_STAGES = 2
 MODE_BARREL = 0
 LINKS = ("track", "hadronic", "em", "muon", "vertex")
 OBJECT_LINKS = ("track", "hadronic", "em", "muon")
@@ -293,6 +295,16 @@ class Event:
         self.apb = []
         self.resets = []
 
+    def add_reset(self, first, release, percent=0):
+        """rst_n low at edges first to release - 1, so in reset in cycles first + 2 to release + 1."""
+        if release <= first:
+            raise ValueError(f"reset at {first} released at {release}")
+        self.resets.append((first, release - first, percent))
+
+    def add_reset_state(self, first_in_reset, release, percent=0):
+        """The logic in reset in cycles first_in_reset to release + 1."""
+        self.add_reset(first_in_reset - RESET_STAGES, release, percent)
+
     def set_frame(self, link, words, last=True):
         self.words[link] = [[word, 0] for word in words]
         if words and last:
@@ -310,8 +322,8 @@ class Event:
             out.append("STALL " + self.stall)
         for offset, text in self.apb:
             out.append(f"APB {offset} {text}")
-        for offset, length in self.resets:
-            out.append(f"RESET {offset} {length}")
+        for offset, length, percent in self.resets:
+            out.append(f"RESET {offset} {length}" + (f" {percent}" if percent else ""))
         for link in LINKS:
             out += [f"W {link} {word:016x} {last}" for word, last in self.words[link]]
         out.append("END_EVENT")

@@ -664,7 +664,11 @@ def reconfigure(builder, event, offset, first):
 
 
 def recipe_reset_mid_traffic(builder):
-    """Resets mid-frame on each link while an earlier event is mid-emission."""
+    """Resets mid-frame on each link while an earlier event is mid-emission.
+
+    reset_at is the first cycle in reset, two cycles after the first edge that
+    samples rst_n low.
+    """
     rng = builder.rng
     full = (TRACKS, HADRONIC, EM, MUONS)
     reset_at = -30
@@ -681,8 +685,8 @@ def recipe_reset_mid_traffic(builder):
         victim.closes = False
         words = len(victim.words[link])
         victim.fixed[link] = reset_at + (words - 1) // 2
-        victim.resets.append((reset_at, length))
         release = reset_at + length
+        victim.add_reset_state(reset_at, release)
         # the earlier event's words are held when the reset comes, and tready
         # rises in the first cycle after the reset ends
         victim.ready_low.append((reset_at - 8, length + 10))
@@ -709,7 +713,7 @@ def recipe_reset_mid_traffic(builder):
 
 
 def recipe_reset_near_close(builder):
-    """Resets at the close edge and in the cycles before the close is taken."""
+    """The first cycle in reset at the close edge and in the cycles around it."""
     rng = builder.rng
     full = (TRACKS, HADRONIC, EM, MUONS)
     for number, reset_at in enumerate((0, 1, 2, 3, 4, -1)):
@@ -719,11 +723,91 @@ def recipe_reset_near_close(builder):
         add(builder, random_content(rng, full))
         victim = add(builder, random_content(rng, full))
         victim.closes = reset_at > 0
-        victim.resets.append((reset_at, 2))
+        victim.add_reset_state(reset_at, reset_at + 2)
         reconfigure(builder, victim, reset_at + 1, "read_control")
     after = add(builder, random_content(rng, full), 420)
     after.quiet = 330
     add(builder, random_content(rng, full))
+    count_closes(builder)
+
+
+# Rounds of reset_alone: edge A against the close of P, rst_n low edges, the
+# point of cycle A at which rst_n falls in percent (0 is just after edge A - 1),
+# a READY_LOW window against A, and the APB case
+RESET_ALONE_ROUNDS = (
+    # the last word of P presented in cycle A with tready high
+    (LATENCY, 4, 37, None, None),
+    # the last word presented in cycle A + 1 is still transferred
+    (LATENCY - 1, 3, 99, None, None),
+    # the last word due in cycle A + 2 is cut
+    (LATENCY - 2, 5, 50, None, None),
+    # the sink holds tready low from before A to after the release
+    (LATENCY - 2, 6, 1, (-4, 12), None),
+    # tready low up to edge A and high at A + 1, so the held word goes then
+    (LATENCY - 2, 2, 64, (-4, 5), None),
+    # a register write completing with edge A + 1, then one under way
+    (200, 4, 13, None, "register_before"),
+    # a table write completing with edge A + 1, then one under way
+    (220, 3, 88, None, "table_before"),
+    # an access whose setup cycle is cycle A
+    (240, 5, 0, None, "access_at_a"),
+    # pulses that one edge samples low
+    (250, 1, 73, None, "access_at_a"),
+    (LATENCY - 1, 1, 25, None, None),
+)
+RESET_ALONE_GAIN = 0x8000 + 0x400
+
+
+def recipe_reset_alone(builder):
+    """Resets of the block alone in mid-traffic, rst_n falling at chosen points of a cycle.
+
+    Each round sends events P to P + 4 and a victim V, 63 cycles apart. Edge A,
+    the first that samples rst_n low, is placed against the close of P, whose
+    last output word is presented in cycle C_P + LATENCY while the sink is
+    ready. The block is then programmed again after the release.
+    """
+    rng = builder.rng
+    full = (TRACKS, HADRONIC, EM, MUONS)
+    before = 5
+    for number, (assert_at, edges, percent, ready_low, access) in enumerate(RESET_ALONE_ROUNDS):
+        events = []
+        for index in range(before):
+            content = charged_only(rng, 32) if index == 0 else random_content(rng, full)
+            event = add(builder, content, 420 if index == 0 and number else EVENT_INTERVAL)
+            if index == 0 and number:
+                event.quiet = 330
+            events.append(event)
+        victim = add(builder, random_content(rng, full))
+        victim.closes = False
+        # A close at edge A + 1 is taken, then lost with the reset
+        for index, event in enumerate(events):
+            event.closes = EVENT_INTERVAL * index <= assert_at + 1
+        # offsets from the victim's close
+        first = assert_at - EVENT_INTERVAL * before
+        release = first + edges
+        victim.add_reset(first, release, percent)
+        if ready_low is not None:
+            victim.ready_low.append((first + ready_low[0], ready_low[1]))
+        entry = 4 * (number % 64)
+        reads = []
+        if access == "register_before":
+            apb_write(victim, first - 1, ADDRESS_IRQ_ENABLE, 0x155)
+            apb_write(victim, first, RESET_ALONE_GAIN + entry, 0x2A5)
+            reads = [ADDRESS_IRQ_ENABLE, RESET_ALONE_GAIN + entry]
+        elif access == "table_before":
+            apb_write(victim, first - 1, RESET_ALONE_GAIN + entry, 0x1AB)
+            apb_write(victim, first, ADDRESS_IRQ_ENABLE, 0x0F0)
+            reads = [RESET_ALONE_GAIN + entry, ADDRESS_IRQ_ENABLE]
+        elif access == "access_at_a":
+            apb_write(victim, first, ADDRESS_IRQ_ENABLE, 0x0F0)
+            reads = [ADDRESS_IRQ_ENABLE]
+        for address in reads:
+            apb_read(victim, release + 1, address)
+        reconfigure(builder, victim, release + 1, "read_control")
+    after = add(builder, random_content(rng, full), 420)
+    after.quiet = 330
+    for _ in range(3):
+        add(builder, random_content(rng, full))
     count_closes(builder)
 
 
@@ -748,6 +832,7 @@ RECIPES = {
     "enable_mid_frame": recipe_enable_mid_frame,
     "reset_mid_traffic": recipe_reset_mid_traffic,
     "reset_near_close": recipe_reset_near_close,
+    "reset_alone": recipe_reset_alone,
 }
 for _link in LINKS:
     RECIPES[f"capacity_{_link}"] = capacity_recipe(_link)

@@ -367,8 +367,8 @@ def recipe_bank_swap_back_to_back(builder):
 
 def reset_and_program(builder, event, banks, offset, length):
     """A reset in the event's quiet time, then both banks and the enable."""
-    event.resets.append((offset, length))
     release = offset + length
+    event.add_reset_state(offset, release)
     actions = []
     for bank_number, bank in enumerate(banks):
         actions += [write(address, data) for address, data in bank_writes(bank_number, bank)]
@@ -787,9 +787,9 @@ def recipe_apb_first_cycle_after_reset(builder):
         event.quiet = gap - 60
         reset_at = -(gap - 360)
         length = 5 + round_number
-        event.resets.append((reset_at, length))
         release = reset_at + length
-        # setup None: the transfer starts before the reset asserts
+        event.add_reset_state(reset_at, release)
+        # setup None: the transfer starts before the first cycle in reset
         start = reset_at - 1 if setup is None else release + setup
         event.apb.append((start, first))
         follow = [read(int(first.split()[1], 16))] if first.startswith("W") else []
