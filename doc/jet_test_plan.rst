@@ -7,7 +7,13 @@ Fusilier-PF jet and missing-energy engine test plan
 Verification design
 ===================
 
-Every top-level test drives ``fu_jet_top`` from the SystemVerilog testbench in ``dv/jet/tb``. Region drivers play the words of the REGIONS region links, an APB host runs the test's register transfers and resets, a monitor collects the result link, and a logger writes every input word, APB transfer, reset edge, output word and irq change. The scenario of a test is written by ``dv/jet/gen_jet_cases.py`` from its definition in ``dv/tests/cases/jet`` and the recipe that the definition names, so a test is fixed by its recipe and seed. The recipes live in ``dv/jet/recipes_jet.py`` (algorithm), ``recipes_jet_errors.py`` (framing and input errors), ``recipes_jet_control.py`` (configuration, registers and reset), ``recipes_jet_edges.py`` (edge timing) and ``recipes_jet_regs.py`` (the register header program).
+Every top-level test drives ``fu_jet_top`` from the SystemVerilog testbench in ``dv/jet/tb``. Region drivers play the words of the REGIONS region links, an APB host runs the test's register transfers and resets, a monitor collects the result link, and a logger writes every transferred input word, APB transfer, reset edge, output word and irq change. The scenario of a test is written by ``dv/jet/gen_jet_cases.py`` from its definition in ``dv/tests/cases/jet`` and the recipe that the definition names, so a test is fixed by its recipe and seed. The recipes live in ``dv/jet/recipes_jet.py`` (algorithm), ``recipes_jet_errors.py`` (framing and input errors), ``recipes_jet_control.py`` (configuration, registers and reset), ``recipes_jet_edges.py`` (edge timing) and ``recipes_jet_regs.py`` (the register header program).
+
+A cycle of the testbench lasts ten simulation steps, so a test can move ``rst_n`` at any of the nine points between two edges. The default point is the falling clock edge. Each region driver checks in every cycle that ``region_tready`` shows ``rst_n`` as sampled at the edge two before, as the synchronizer drives it. A driver presents a word only where ``region_tready`` is high, except in a test that holds words. There each driver acts as a correlator's output and holds a word presented while ``region_tready`` is low until an edge with it high, and the test names the cycles whose word must be transferred or held.
+
+A port monitor in the testbench fails a test as soon as any output of ``fu_jet_top`` changes in a time step without a rising edge of ``clk``. It watches ``region_tready``, ``jet_tdata``, ``jet_tvalid``, ``jet_tlast``, ``apb_prdata``, ``apb_pready``, ``apb_pslverr`` and ``irq`` from time 0 on, whatever the assertion control.
+
+The testbench drops ``rst_n`` before the first edge. The flops hold their power-on values until the reset has passed both synchronizer stages, with edge 1, the second edge that samples it low. The testbench therefore turns every assertion off at time 0 and on again between edges 1 and 2, and the logger, the driver checks and the result monitor ignore the outputs of cycles 0 and 1. Every check starts at edge 2, the first edge at which the datasheet defines the outputs. The checker of the log compares nothing in cycles 0 and 1 and fails a log whose reset is not low at both of their edges.
 
 The checker ``dv/jet/model/fu_jet_check.py`` replays the log through the bit-exact model ``dv/jet/model/fu_jet_model.py``, which is written from the interface datasheet. It compares every output word in its cycle, every APB read and error response and the irq level with the model. A test passes when every comparison matches and the numbers of emitted and discarded events are those that the test expects.
 
@@ -242,8 +248,11 @@ The tests below cover the register map, the sticky bits, the interrupt and reset
      - STATUS, EVENT_COUNT, DISCARD_COUNT and the LAST registers read in each cycle around their update edges, and IDLE
      - Reads in C + 2 to C + 5 and C + L - 1 to C + L + 2 and three cycles later, DISCARD_COUNT in C + 3 to C + 5 of a discarded close, and ENABLE cleared and set around the idle edge
    * - jet_reset_mid_traffic
-     - A reset at several points of an event loses the events in flight and nothing else, and the first event after each reset is taken and emitted
-     - Resets in C - 30, C, C + 2, C + 3, C + 4, C + 60, C + 195, C + 196 and C + 197, each followed by a frame and a word outside a frame in R + 2, ENABLE set with the edge ending R + 2 or R + 5, and an event whose headers start in the cycle after
+     - A reset at several points of an event loses the events in flight and nothing else, the words and transfers of cycles A and A + 1 are taken and lost, a result frame stops after cycle A + 1, and the first event after each reset is taken and emitted
+     - Resets with A in C - 30, C, C + 1 to C + 4, C + 60 and C + 193 to C + 197, the traffic planned before A + 2 kept, each reset followed by a frame and a word outside a frame in R + 2, ENABLE set with the edge ending R + 2 or R + 5, and an event whose headers start in the cycle after
+   * - jet_reset_alone
+     - A reset of the engine alone while every region link keeps sending. A word presented in A + 1 is transferred with edge A + 1, the words presented from A + 2 are held to R + 2 and then transferred, ``region_tready`` follows the synchronizer in every cycle, an APB transfer in flight completes in A + 1 or R + 3, and the outputs match the model
+     - Nine resets with ``rst_n`` falling at each of the nine points of a cycle and rising at one of them, one to five edges low and two of them sampled low at a single edge. Every link presents words in every cycle from before A to A + 4, with ``tlast`` in A on one link and in A + 1 on the next and a new frame behind it. Transfers have their access cycle in A, A + 1 or A + 2. ENABLE is set after the held words have gone, and an event follows
    * - jet_apb_after_reset
      - APB transfers whose access cycle is just before or after a reset ends
      - A read under way across the first release, and reads and writes whose access cycle is R to R + 4 after eight later resets
@@ -267,7 +276,7 @@ A reference written from the datasheet forms the examination order by its head r
 Model self-tests
 ================
 
-``make jet-test-model`` runs ``dv/jet/model/test_jet_model.py``, 54 tests of the bit-exact model, most of them with hand-worked expected values, in the groups below.
+``make jet-test-model`` runs ``dv/jet/model/test_jet_model.py``, 56 tests of the bit-exact model, most of them with hand-worked expected values, in the groups below.
 
 =============== =====================================================================================
 Group           Content
@@ -283,7 +292,7 @@ Review          The plan review cases J1 to J5
 StickyEdges     The edge of every sticky bit, counter and LAST register, and the ENABLE edge
 LogCheck        The checker on a log that the model writes as the device, and on corrupted copies of it
 GeneratedEvents The accuracy generator keeps the input contract, and the float model's iterative cone agrees with the model where SEED_LIMIT is clear
-Reset           APB access in reset, and a reset that loses an event in flight
+Reset           APB access around a reset, a reset sampled low at one edge, a reset that loses an event in flight, and one that stops a result frame
 =============== =====================================================================================
 
 Accuracy run
@@ -343,7 +352,7 @@ fu_jet_cluster_checker.sv       Event ages, cluster copy reads, lane 0 between p
 fu_jet_sums_checker.sv          Schedule, the CORDIC engine, jet order and the scalar results
 fu_jet_out_checker.sv           Reset, framing, the fixed schedule and the word fields of the result frame
 fu_jet_csr_checker.sv           APB handshake, staging, commit and the active copy, sticky bits, interrupt and counters
-fu_jet_top_checker.sv           Port behaviour in and after reset, APB timing, the fixed latency of every frame, result word fields and jet order
+fu_jet_top_checker.sv           Port behaviour in and after reset against a model of the two-stage synchronizer, the power-on reset, APB timing, the fixed latency of every frame, result word fields and jet order
 =============================== =========================================================================================
 
 The checkers also carry a few cover properties of their own. The coverage report lists their counts for information, and they are not part of its verdict.

@@ -30,6 +30,9 @@ EVENT_INTERVAL = 63
 LATENCY        = 196
 RESET_CYCLES   = 8
 RELEASE_EDGES  = 2
+ASSERT_EDGES   = 2
+CYCLE_TIME     = 10
+HALF_CYCLE     = CYCLE_TIME // 2
 TRANSFER       = 3
 CAPACITY       = 32
 SEEDS          = 10
@@ -148,6 +151,8 @@ class Scenario:
         self.beats = {region: [] for region in range(regions)}
         self.apb = []
         self.resets = []
+        self.hold = False
+        self.handshakes = {region: [] for region in range(regions)}
         self.frames = []
         self.expect_emitted = None
         self.expect_discarded = None
@@ -370,14 +375,24 @@ class Scenario:
         self.emitted += 1
         self.frames.append((close, event_id))
 
-    def reset(self, cycle, length):
-        """rst_n low from the middle of cycle to the edge ending cycle + length - 1.
+    def reset(self, cycle, length, fall=HALF_CYCLE, rise=HALF_CYCLE):
+        """rst_n low from point fall of cycle A = cycle to point rise of cycle R = cycle + length.
 
-        The logic works again from the edge ending R + 2, R = cycle + length,
-        and region_tready is high from cycle R + 2. Returns R.
+        A point counts the simulation steps after the edge that starts the
+        cycle, of CYCLE_TIME in a cycle. The edges ending A to R - 1 sample
+        rst_n low. The logic runs through the edge ending A + 1, shows its
+        reset values and region_tready low from cycle A + 2, and works again
+        from the edge ending R + 2, region_tready high from cycle R + 2.
+        Returns R.
         """
-        self.resets.append((cycle, length))
+        if length < 1 or not 0 < fall < CYCLE_TIME or not 0 < rise < CYCLE_TIME:
+            raise ValueError("reset in cycle %d: length %d, points %d and %d" % (cycle, length, fall, rise))
+        self.resets.append((cycle, length, fall, rise))
         return cycle + length
+
+    def expect_handshake(self, region, cycle, taken):
+        """The word presented on region in cycle is transferred with the edge ending it, or held."""
+        self.handshakes[region].append((cycle, int(taken)))
 
     def finish(self, drain=LATENCY + 40):
         last_apb = max((entry[0] for entry in self.apb), default=0)
@@ -385,16 +400,18 @@ class Scenario:
         ends = [last_apb + 4, last_beat + drain, self.apb_cursor]
         if self.last_close is not None:
             ends.append(self.last_close + drain)
-        for cycle, length in self.resets:
+        for cycle, length, _, _ in self.resets:
             ends.append(cycle + length + 20)
         self.end = max(ends) if self.end is None else self.end
         if self.expect_emitted is None and self.count_emitted:
             self.expect_emitted = self.emitted
-        # region_tready is low from the cycle in which rst_n falls to R + 1
-        for cycle, length in self.resets:
+        # region_tready is low from A + 2 to R + 1, and only a driver that
+        # holds its words may present one then
+        for cycle, length, _, _ in self.resets:
             for region, beats in self.beats.items():
                 for beat_cycle, _, _ in beats:
-                    if cycle <= beat_cycle <= cycle + length + RELEASE_EDGES - 1:
+                    if (not self.hold
+                            and cycle + ASSERT_EDGES <= beat_cycle <= cycle + length + RELEASE_EDGES - 1):
                         raise ValueError("region %d: word at cycle %d while region_tready is low"
                                          % (region, beat_cycle))
 
@@ -409,8 +426,13 @@ class Scenario:
         if self.count_emitted:
             for close, event_id in sorted(self.frames):
                 out.append("EXPECT_FRAME %d %04x" % (close, event_id))
-        for cycle, length in sorted(self.resets):
-            out.append("R %d %d" % (cycle, length))
+        if self.hold:
+            out.append("HOLD 1")
+        for cycle, length, fall, rise in sorted(self.resets):
+            if fall == HALF_CYCLE and rise == HALF_CYCLE:
+                out.append("R %d %d" % (cycle, length))
+            else:
+                out.append("R %d %d %d %d" % (cycle, length, fall, rise))
         previous = 0
         for cycle, kind, address, data, strobes in sorted(self.apb, key=lambda entry: entry[0]):
             if cycle < previous + TRANSFER:
@@ -425,6 +447,9 @@ class Scenario:
         for region in range(self.regions):
             for cycle, data, last in self.beats[region]:
                 out.append("W %d %d %016x %d" % (cycle, region, data, last))
+        for region in range(self.regions):
+            for cycle, taken in sorted(self.handshakes[region]):
+                out.append("T %d %d %d" % (cycle, region, taken))
         return out
 
 

@@ -3,12 +3,12 @@
 # Scenario builders of the jet engine control and register tests
 # =============================================================================
 
-from gen_jet_cases import (ACTIVE_OFFSET, CANDIDATE_PT_MIN, CAPACITY, COMMIT, CONE_R2, CONFIG_ID, CONTROL,
-                           DISCARD_COUNT, ENABLE, EVENT_COUNT, EVENT_INTERVAL, HT_ETA_MAX, HT_JET_PT_MIN, IRQ_ENABLE,
-                           LAST_EVENT, LAST_HT, LAST_MET, LATENCY, PHI_STEPS, PT_MAX, REGION_ENABLE, REGION_FLAG_MASK,
-                           REGION_OFFSET, REGION_SLOTS, RELEASE_EDGES, RESET_CYCLES, SEED_EXAMINE, SEED_PT_MIN, STATUS,
-                           STATUS_REGISTERS, STICKY, STICKY_ALL, TRANSFER, TYPE_MASK, candidate_pt, header,
-                           region_offset)
+from gen_jet_cases import (ACTIVE_OFFSET, ASSERT_EDGES, CANDIDATE_PT_MIN, CAPACITY, COMMIT, CONE_R2, CONFIG_ID,
+                           CONTROL, DISCARD_COUNT, ENABLE, EVENT_COUNT, EVENT_INTERVAL, HALF_CYCLE, HT_ETA_MAX,
+                           HT_JET_PT_MIN, IRQ_ENABLE, LAST_EVENT, LAST_HT, LAST_MET, LATENCY, PHI_STEPS, PT_MAX,
+                           REGION_ENABLE, REGION_FLAG_MASK, REGION_OFFSET, REGION_SLOTS, RELEASE_EDGES, RESET_CYCLES,
+                           SEED_EXAMINE, SEED_PT_MIN, STATUS, STATUS_REGISTERS, STICKY, STICKY_ALL, TRANSFER,
+                           TYPE_MASK, candidate_pt, header, region_offset)
 from recipes_jet import (Layout, apply_config, far_regions, full_region, limit_event, occupancy_event, physics_event,
                          stage)
 from recipes_jet_errors import local_word, out_of_range_word, sorted_words
@@ -47,7 +47,7 @@ def spacing_accepts(s, close):
 
     The first close after a reset is never discarded.
     """
-    since = max([cycle for cycle, _ in s.resets if cycle <= close], default=0)
+    since = max([reset[0] for reset in s.resets if reset[0] <= close], default=0)
     previous = [planned for planned, _ in s.frames if since <= planned < close]
     return not previous or close - max(previous) >= EVENT_INTERVAL
 
@@ -399,20 +399,23 @@ def recipe_idle_commit(s):
 # -----------------------------------------------------------------------------
 # Reset
 # -----------------------------------------------------------------------------
-def reset_window(s, cycle, length):
-    """A reset from cycle. Region words from cycle on are removed, as are transfers around it.
+def reset_window(s, cycle, length, fall=HALF_CYCLE, rise=HALF_CYCLE):
+    """A reset whose rst_n falls in cycle A = cycle. Region words from A + 2 on are removed, as are transfers around it.
 
-    Returns R, the edge that first samples rst_n high. Expected frames of
-    events whose words or output the reset reaches are dropped.
+    The logic still takes the words and transfers sampled with the edges up
+    to A + 1, and loses them with the events in flight. Returns R, the edge
+    that first samples rst_n high. Expected frames of events whose result
+    frame has not ended by cycle A + 1 are dropped.
     """
-    release = s.reset(cycle, length)
+    release = s.reset(cycle, length, fall, rise)
     for region, beats in s.beats.items():
-        s.beats[region] = [beat for beat in beats if beat[0] < cycle]
-    # a transfer left waiting in reset would delay the ones planned after it
-    s.apb = [entry for entry in s.apb if not cycle - TRANSFER < entry[0] <= release + RELEASE_EDGES]
+        s.beats[region] = [beat for beat in beats if beat[0] < cycle + ASSERT_EDGES]
+    # A transfer whose access cycle is A + 1 or later is left waiting in
+    # reset, and would delay the ones planned after it
+    s.apb = [entry for entry in s.apb if not cycle < entry[0] <= release + RELEASE_EDGES]
     kept_frames = []
     for close, event_id in s.frames:
-        if close - EVENT_INTERVAL < cycle <= close + LATENCY:
+        if close + LATENCY >= cycle + ASSERT_EDGES:
             s.emitted -= 1
         else:
             kept_frames.append((close, event_id))
@@ -424,7 +427,7 @@ def recipe_reset_mid_traffic(s):
     """Resets at several points of an event, then frames, an APB access and ENABLE in the first cycles after each."""
     rng = s.rng
     s.configure()
-    offsets = [int(offset) for offset in s.case.get("offsets", "-30 0 2 3 4 60 195 196 197").split()]
+    offsets = [int(offset) for offset in s.case.get("offsets", "-30 0 1 2 3 4 60 193 194 195 196 197").split()]
     for index, offset in enumerate(offsets):
         s.event(physics_event(s, limit=10)[0])
         _, close = s.event(physics_event(s, limit=10)[0])
@@ -455,24 +458,112 @@ def recipe_reset_mid_traffic(s):
             enable_edge = s.write(first + TRANSFER, CONTROL, ENABLE)
         s.write(enable_edge + TRANSFER, IRQ_ENABLE, STICKY_ALL)
         s.read(enable_edge + 2 * TRANSFER, STATUS)
-        # an event whose headers come from the cycle after the enable edge on
-        # every link that is free by then
-        event_id = s.new_id()
-        post_close = enable_edge + EVENT_INTERVAL
-        words = physics_event(s, limit=10)[0]
-        closer = rng.randrange(s.regions)
-        for region in range(s.regions):
-            start = max([enable_edge + 1] + [cycle + 1 for cycle, _, _ in s.beats[region]])
-            frame = s.frame(event_id, words[region])
-            if len(frame) == 1 and region != closer:
-                s.put(region, start, frame[0][0], 1)
-            else:
-                s.place(region, frame, start, post_close, closing=region == closer, anchored=True)
-        # the first close after a reset is never discarded for spacing
-        s.accept(post_close, event_id)
-        s.read(post_close + LATENCY + 2, EVENT_COUNT)
+        post_close = event_after_enable(s, enable_edge)
         # the next events come after this one's output, before the next reset
         s.last_close = post_close + LATENCY - 2 * EVENT_INTERVAL + 40
+    s.event(physics_event(s, limit=10)[0])
+    s.event(physics_event(s, limit=10)[0])
+
+
+def event_after_enable(s, enable_edge):
+    """An event whose headers come from the cycle after the enable edge on every link that is free by then.
+
+    Returns its close, which the first close after a reset never discards for
+    spacing.
+    """
+    rng = s.rng
+    event_id = s.new_id()
+    post_close = enable_edge + EVENT_INTERVAL
+    words = physics_event(s, limit=10)[0]
+    closer = rng.randrange(s.regions)
+    for region in range(s.regions):
+        start = max([enable_edge + 1] + [cycle + 1 for cycle, _, _ in s.beats[region]])
+        frame = s.frame(event_id, words[region])
+        if len(frame) == 1 and region != closer:
+            s.put(region, start, frame[0][0], 1)
+        else:
+            s.place(region, frame, start, post_close, closing=region == closer, anchored=True)
+    s.accept(post_close, event_id)
+    s.read(post_close + LATENCY + 2, EVENT_COUNT)
+    return post_close
+
+
+# Rounds of the reset of the jet engine alone: the points of the cycles at
+# which rst_n falls and rises, the edges that sample it low, the access cycle
+# of an APB transfer from A or None, and A from the last accepted close
+RESET_ALONE_ROUNDS = (
+    (1, 9, 3, None, 200),
+    (2, 7, 1, 1, 120),
+    (3, 2, 4, 1, 195),
+    (4, 6, 2, 2, 194),
+    (6, 4, 5, 0, 90),
+    (7, 3, 1, None, 196),
+    (8, 1, 3, 2, 201),
+    (9, 8, 2, 1, 150),
+    (5, 5, 2, 0, 205),
+)
+RESET_ALONE_TAIL = 4
+
+
+def recipe_reset_alone(s):
+    """Resets of the jet engine alone while every region link keeps presenting frames and holds its words in reset."""
+    rng = s.rng
+    s.hold = True
+    s.configure()
+    for index, (fall, rise, length, access, gap) in enumerate(RESET_ALONE_ROUNDS):
+        _, close = s.event(physics_event(s, limit=10)[0])
+        first = close + gap
+        # Every link presents words from before A to A + RESET_ALONE_TAIL: a
+        # frame whose tlast is at A on one link, at A + 1 on the next and
+        # from A - 2 to A + 3 on the others, and behind it the next frame.
+        cut_id = s.new_id()
+        next_id = s.new_id()
+        ends = {}
+        for region in range(s.regions):
+            if region == index % s.regions:
+                ends[region] = first
+            elif region == (index + 1) % s.regions:
+                ends[region] = first + 1
+            else:
+                ends[region] = first + rng.randint(-2, 3)
+        for region in range(s.regions):
+            end = ends[region]
+            count = max(rng.randint(0, 3), end - first)
+            manual_frame(s, region, cut_id, sorted_words(s, count), end - count)
+            tail = first + RESET_ALONE_TAIL - end - 1
+            if tail >= 0:
+                manual_frame(s, region, next_id, sorted_words(s, tail), end + 1)
+        release = s.reset(first, length, fall, rise)
+        # Words of A and A + 1 are transferred with the edges ending those
+        # cycles, and every word presented from A + 2 is held to R + 2.
+        for region in range(s.regions):
+            s.expect_handshake(region, first, True)
+            s.expect_handshake(region, first + 1, True)
+            for cycle in range(first + ASSERT_EDGES, release + RELEASE_EDGES):
+                s.expect_handshake(region, cycle, False)
+            s.expect_handshake(region, release + RELEASE_EDGES, True)
+        kept_frames = []
+        for planned, event_id in s.frames:
+            if planned + LATENCY >= first + ASSERT_EDGES:
+                s.emitted -= 1
+            else:
+                kept_frames.append((planned, event_id))
+        s.frames = kept_frames
+        # A transfer in its access phase as rst_n falls: sampled at edge A it
+        # completes in A + 1, and one whose access cycle is later is held in
+        # reset and completes in R + 3.
+        if access is not None:
+            if index % 2 == 0:
+                s.read(first + access, rng.choice(readable(s)))
+            else:
+                s.write(first + access, IRQ_ENABLE, rng.getrandbits(8))
+        # The held words leave back to back from R + 2, and ENABLE is set once
+        # the last of them has gone.
+        enable_edge = s.write(release + RELEASE_EDGES + RESET_ALONE_TAIL + 2, CONTROL, ENABLE)
+        s.write(enable_edge + TRANSFER, IRQ_ENABLE, STICKY_ALL)
+        s.read(enable_edge + 2 * TRANSFER, STATUS)
+        post_close = event_after_enable(s, enable_edge)
+        s.last_close = post_close + LATENCY - EVENT_INTERVAL + 10
     s.event(physics_event(s, limit=10)[0])
     s.event(physics_event(s, limit=10)[0])
 
@@ -796,6 +887,7 @@ RECIPES = {
     "commit_absorbed": recipe_commit_absorbed,
     "idle_commit": recipe_idle_commit,
     "reset_mid_traffic": recipe_reset_mid_traffic,
+    "reset_alone": recipe_reset_alone,
     "apb_after_reset": recipe_apb_after_reset,
     "registers": recipe_registers,
     "sticky_irq": recipe_sticky_irq,

@@ -98,8 +98,8 @@ def parse_scenario(text):
 def replay_scenario(text, sizes, log, settings_text):
     """Runs a scenario through the model as the device and writes the testbench's log of it.
 
-    Reset is low up to the middle of cycle RESET_CYCLES - 1, so the first
-    edge that samples it high ends that cycle, as in the testbench. A
+    Reset is low up to the middle of cycle RESET_CYCLES, so the first edge
+    that samples it high ends that cycle, as in the testbench. A
     transfer is held, as the testbench's host holds it, until the block
     samples it, and the next one starts no earlier than two cycles after
     it completes.
@@ -113,7 +113,7 @@ def replay_scenario(text, sizes, log, settings_text):
     pending = list(reversed(transfers))
     earliest = 0
     for cycle in range(end + 1):
-        rst_n = int(cycle >= reset_cycles - 1)
+        rst_n = int(cycle >= reset_cycles)
         for first, length in resets:
             if first <= cycle < first + length:
                 rst_n = 0

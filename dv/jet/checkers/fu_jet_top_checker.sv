@@ -47,28 +47,34 @@ module fu_jet_top_checker #(
   // ---------------------------------------------------------------------------
   // Reset view
   // ---------------------------------------------------------------------------
-  // The datasheet's two-stage synchronizer: the logic works from the second
-  // edge after the first one that samples rst_n high.
+  // The datasheet's synchronizer passes both edges of rst_n through two
+  // stages without reset, so the logic of each cycle sees rst_n as sampled at
+  // the edge two before. It runs through edge A + 1, shows its reset values
+  // from cycle A + 2, and works again from edge R + 2.
   reg [1:0] release_history;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_history <= 2'b00;
-    end else begin
-      release_history <= {release_history[0], 1'b1};
-    end
+  always @(posedge clk) begin
+    release_history <= {release_history[0], rst_n};
   end
 
+  // Out of reset in the cycle that the sampling edge ends, and in the next
   wire logic_active = release_history[1];
+  wire next_active = release_history[0];
 
-  // Flops reset by the synchronized reset take their reset values at the
-  // first edge when that reset is already low at power-on, so the outputs
-  // of cycle 0 are power-on values and the reset rules apply from cycle 1.
-  reg  settled;
+  // The stages and the block's flops hold power-on values until two edges
+  // have sampled rst_n low, so every check starts at edge 2.
+  reg [1:0] power_on_edges;
 
-  initial settled = 1'b0;
+  initial power_on_edges = 2'd0;
 
-  always @(posedge clk) settled <= 1'b1;
+  always @(posedge clk) begin
+    if (power_on_edges != 2'd3) power_on_edges <= power_on_edges + 1'b1;
+  end
+
+  wire settled = power_on_edges >= 2'd2;
+
+  a_power_on_reset :
+  assert property (@(posedge clk) power_on_edges == 2'd2 |-> release_history == 2'b00);
 
   a_ready_follows_reset :
   assert property (@(posedge clk) settled |-> region_tready == {REGIONS{logic_active}});
@@ -87,23 +93,20 @@ module fu_jet_top_checker #(
   // ---------------------------------------------------------------------------
   // A transfer is sampled in the first access cycle in which the logic is
   // out of reset and completes in the next, so pready is high exactly in
-  // the access cycle after the sampled one.
+  // the access cycle after the sampled one, unless the logic is in reset by
+  // then.
   wire apb_access = apb_psel && apb_penable;
   reg  apb_sampled;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_sampled <= 1'b0;
-    end else begin
-      apb_sampled <= apb_access && !apb_pready && logic_active;
-    end
+  always @(posedge clk) begin
+    apb_sampled <= apb_access && !apb_pready && logic_active;
   end
 
   a_apb_one_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_access |-> apb_pready == (apb_sampled && logic_active));
+  assert property (@(posedge clk) settled && apb_access |-> apb_pready == (apb_sampled && logic_active));
 
   a_apb_error_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_access && apb_pslverr |-> apb_pready);
+  assert property (@(posedge clk) settled && apb_access && apb_pslverr |-> apb_pready);
 
   // IRQ_ENABLE as written through the port, which is all that irq can be
   // checked against here. A write takes effect with the edge ending its
@@ -114,10 +117,8 @@ module fu_jet_top_checker #(
                                                && apb_paddr == JET_ADDR_IRQ_ENABLE && apb_pstrb[0];
   wire [JET_FLAG_WIDTH-1:0] irq_enable_now = irq_enable_write ? apb_pwdata[JET_FLAG_WIDTH-1:0] : irq_enable_written;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_enable_written <= '0;
-    end else if (!logic_active) begin
+  always @(posedge clk) begin
+    if (!logic_active || !next_active) begin
       irq_enable_written <= '0;
     end else begin
       irq_enable_written <= irq_enable_now;
@@ -125,7 +126,7 @@ module fu_jet_top_checker #(
   end
 
   a_irq_needs_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) irq |-> irq_enable_now != '0);
+  assert property (@(posedge clk) settled && irq |-> irq_enable_now != '0);
 
   // ---------------------------------------------------------------------------
   // Last word of every region frame, by cycle
@@ -139,8 +140,8 @@ module fu_jet_top_checker #(
   reg  [JET_EVENT_ID_WIDTH-1:0] last_id                                      [0:HISTORY-1] [0:REGIONS-1];
   wire [           REGIONS-1:0] region_taken = region_tvalid & region_tready;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!next_active) begin
       cycle_count <= '0;
       open_known  <= '0;
     end else begin
@@ -196,8 +197,8 @@ module fu_jet_top_checker #(
   wire                             jet_word = jet_tvalid && in_frame && word_index > SUMS_WORDS;
   wire                             first_jet = word_index == SUMS_WORDS + 1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!next_active) begin
       in_frame          <= 1'b0;
       word_index        <= '0;
       frame_jets        <= '0;
@@ -233,29 +234,29 @@ module fu_jet_top_checker #(
   end
 
   a_header_first :
-  assert property (@(posedge clk) disable iff (!rst_n) jet_tvalid && !in_frame |-> header_word);
+  assert property (@(posedge clk) settled && jet_tvalid && !in_frame |-> header_word);
 
   a_header_only_first :
-  assert property (@(posedge clk) disable iff (!rst_n) jet_tvalid && in_frame |-> !header_word);
+  assert property (@(posedge clk) settled && jet_tvalid && in_frame |-> !header_word);
 
   a_contiguous_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) in_frame |-> jet_tvalid);
+  assert property (@(posedge clk) settled && in_frame |-> jet_tvalid);
 
   a_last_after_jets :
-  assert property (@(posedge clk) disable iff (!rst_n) jet_tvalid |-> jet_tlast == (index_now == jets_now + SUMS_WORDS));
+  assert property (@(posedge clk) settled && jet_tvalid |-> jet_tlast == (index_now == jets_now + SUMS_WORDS));
 
   a_tlast_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) jet_tlast |-> jet_tvalid);
+  assert property (@(posedge clk) settled && jet_tlast |-> jet_tvalid);
 
   a_frame_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) jet_tvalid && jet_tlast |-> since_last >= JET_EVENT_INTERVAL - 1);
+  assert property (@(posedge clk) settled && jet_tvalid && jet_tlast |-> since_last >= JET_EVENT_INTERVAL - 1);
 
   // ---------------------------------------------------------------------------
   // Result word fields
   // ---------------------------------------------------------------------------
   a_header_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      jet_tvalid && !in_frame |-> jet_tdata[62:JET_OUT_KEPT_LSB+JET_KEPT_TOTAL_WIDTH] == '0
+  assert property (@(posedge clk)
+      settled && jet_tvalid && !in_frame |-> jet_tdata[62:JET_OUT_KEPT_LSB+JET_KEPT_TOTAL_WIDTH] == '0
                                   && header_jets <= JET_SEEDS
                                   && header_kept <= JET_CANDIDATES
                                   && JET_KEPT_TOTAL_WIDTH'(header_jets) <= header_kept)
@@ -263,21 +264,21 @@ module fu_jet_top_checker #(
 
   // SEED_LIMIT needs a 49th kept candidate
   a_seed_limit_needs_candidates :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      jet_tvalid && !in_frame && header_flags[JET_FLAG_SEED_LIMIT] |-> header_kept > JET_SEED_EXAMINE)
+  assert property (@(posedge clk)
+      settled && jet_tvalid && !in_frame && header_flags[JET_FLAG_SEED_LIMIT] |-> header_kept > JET_SEED_EXAMINE)
   else $error("a_seed_limit_needs_candidates: header word %h", jet_tdata);
 
   a_sums_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      jet_tvalid && in_frame && word_index <= SUMS_WORDS
+  assert property (@(posedge clk)
+      settled && jet_tvalid && in_frame && word_index <= SUMS_WORDS
       |-> jet_tdata[63:JET_OUT_SCALAR_LSB+JET_PT_WIDTH] == '0
           && jet_tdata[JET_OUT_SCALAR_LSB-1:JET_OUT_ANGLE_LSB+JET_PHI_WIDTH] == '0
           && sums_angle < JET_PHI_STEPS)
   else $error("a_sums_fields: sums word %h", jet_tdata);
 
   a_jet_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      jet_word |-> jet_tdata[63:JET_OUT_SEED_LSB+JET_SEED_INDEX_WIDTH] == '0
+  assert property (@(posedge clk)
+      settled && jet_word |-> jet_tdata[63:JET_OUT_SEED_LSB+JET_SEED_INDEX_WIDTH] == '0
                    && jet_phi < JET_PHI_STEPS
                    && jet_constituents != '0
                    && jet_seed < frame_jets
@@ -286,13 +287,12 @@ module fu_jet_top_checker #(
 
   // Descending jet pT, equal pT in seed order
   a_jet_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      jet_word && !first_jet |-> jet_pt < previous_pt || (jet_pt == previous_pt && jet_seed > previous_seed))
+  assert property (@(posedge clk)
+      settled && jet_word && !first_jet |-> jet_pt < previous_pt || (jet_pt == previous_pt && jet_seed > previous_seed))
   else $error("a_jet_order: jet word %h", jet_tdata);
 
   a_constituents_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      jet_word |-> constituent_total + 10'(jet_constituents) <= 10'(frame_kept))
+  assert property (@(posedge clk) settled && jet_word |-> constituent_total + 10'(jet_constituents) <= 10'(frame_kept))
   else $error("a_constituents_kept: jet word %h", jet_tdata);
 
   // ---------------------------------------------------------------------------
@@ -313,7 +313,7 @@ module fu_jet_top_checker #(
   end
 
   a_latency_from_last_input_word :
-  assert property (@(posedge clk) disable iff (!rst_n) jet_tvalid && !in_frame |-> close_found)
+  assert property (@(posedge clk) settled && jet_tvalid && !in_frame |-> close_found)
   else $error("a_latency_from_last_input_word: header word %h", jet_tdata);
 
 endmodule

@@ -14,9 +14,15 @@ sys.path.insert(1, os.path.join(HERE, "..", "..", "model"))
 import fu_block_check  # noqa: E402
 from fu_block_check import BlockChecker, BlockLogReader  # noqa: E402
 from fu_log_check import BIT, HEX16, replay_lines  # noqa: E402
-from fu_jet_model import FLAG_NAMES, LATENCY, JetModel, Sizes, register_name, signed  # noqa: E402
+from fu_jet_model import (FLAG_NAMES, LATENCY, RESET_RELEASE_EDGES, JetModel, Sizes, register_name,  # noqa: E402
+                          signed)
 
 SIZE_KEYS = {"REGIONS": "regions", "KEPT": "kept"}
+
+# rst_n is low from before the first edge, and the flops hold power-on values
+# until it has passed both synchronizer stages, so the outputs are defined
+# from cycle 2.
+POWER_ON_CYCLES = RESET_RELEASE_EDGES
 
 
 # -----------------------------------------------------------------------------
@@ -85,6 +91,20 @@ class Checker(BlockChecker):
     @staticmethod
     def register_name(address):
         return register_name(address)
+
+    def check_cycle(self, cycle, entry):
+        # The outputs rest on a power-on reset sampled low at the first edges
+        if cycle < POWER_ON_CYCLES:
+            reset = self.reset if entry.reset is None else entry.reset
+            if reset != 0:
+                self.fail(None, "cycle %d: rst_n high before the power-on reset has reached the flops, which takes "
+                          "%d edges" % (cycle, POWER_ON_CYCLES))
+            if entry.words:
+                self.fail(None, "cycle %d: region word before the power-on reset has reached the flops" % cycle)
+            if entry.apb is not None:
+                self.fail(None, "apb cycle %d: transfer completed before the power-on reset has reached the flops"
+                          % (cycle + 1))
+        BlockChecker.check_cycle(self, cycle, entry)
 
     def check_inputs(self, cycle, entry):
         for link in entry.words:

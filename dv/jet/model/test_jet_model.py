@@ -947,11 +947,25 @@ class GeneratedEvents(unittest.TestCase):
 
 class Reset(unittest.TestCase):
     def test_apb_in_reset(self):
+        # rst_n sampled low with the edges ending 100 and 101: the logic
+        # answers through 101, is in reset in 102 and 103, and works from 104
         bench = Bench(reset_cycles=4)
-        self.assertIsNone(bench.model.step(100, 0, {}, (False, jm.STATUS, 0, 0))[2])
-        self.assertIsNone(bench.model.step(101, 1, {}, (False, jm.STATUS, 0, 0))[2])
-        self.assertIsNone(bench.model.step(102, 1, {}, (False, jm.STATUS, 0, 0))[2])
-        self.assertEqual(bench.model.step(103, 1, {}, (False, jm.STATUS, 0, 0))[2].data, 0x6)
+        read = (False, jm.STATUS, 0, 0)
+        self.assertEqual(bench.model.step(100, 0, {}, read)[2].data, 0x6)
+        self.assertEqual(bench.model.step(101, 0, {}, read)[2].data, 0x6)
+        self.assertIsNone(bench.model.step(102, 1, {}, read)[2])
+        self.assertIsNone(bench.model.step(103, 1, {}, read)[2])
+        self.assertEqual(bench.model.step(104, 1, {}, read)[2].data, 0x6)
+
+    def test_one_edge_pulse(self):
+        # rst_n sampled low with the edge ending 100 alone: reset in 102 only
+        bench = Bench(reset_cycles=4)
+        read = (False, jm.STATUS, 0, 0)
+        self.assertIsNotNone(bench.model.step(100, 0, {}, read)[2])
+        self.assertIsNotNone(bench.model.step(101, 1, {}, read)[2])
+        self.assertIsNone(bench.model.step(102, 1, {}, read)[2])
+        self.assertEqual(bench.model.step(103, 1, {}, read)[2].data, 0x6)
+        self.assertEqual(bench.model.release, 103)
 
     def test_reset_loses_event(self):
         bench = Bench()
@@ -960,7 +974,27 @@ class Reset(unittest.TestCase):
         bench.event(close, 0x10, {0: [candidate(64)]})
         bench.run_to(close + 100)
         bench.reset_cycles = 0
+        # The logic runs through the edge ending A + 1 and is reset from A + 2
         self.assertIsNone(bench.model.step(bench.cycle, 0, {}, None)[0])
+        self.assertIsNone(bench.model.step(bench.cycle + 1, 0, {}, None)[0])
+        self.assertEqual(bench.model.events[0].fate, "in flight")
+        self.assertIsNone(bench.model.step(bench.cycle + 2, 0, {}, None)[0])
+        self.assertEqual(bench.model.events[0].fate, "reset")
+
+    def test_reset_cuts_frame(self):
+        # A reset whose A + 1 falls inside the result frame: the words up to
+        # A + 1 leave, the rest never do
+        bench = Bench()
+        bench.setup()
+        close = bench.cycle + 70
+        bench.event(close, 0x11, {0: [candidate(64)]})
+        bench.run_to(close + L - 3)
+        first = bench.cycle
+        outputs = [bench.model.step(first, 0, {}, None)[0], bench.model.step(first + 1, 0, {}, None)[0],
+                   bench.model.step(first + 2, 0, {}, None)[0], bench.model.step(first + 3, 0, {}, None)[0]]
+        self.assertIsNotNone(outputs[0])
+        self.assertIsNotNone(outputs[1])
+        self.assertEqual(outputs[2:], [None, None])
         self.assertEqual(bench.model.events[0].fate, "reset")
 
 

@@ -38,7 +38,10 @@ module fu_jet_tb;
     jet_log_open(log_path, scenario.test_name, scenario.seed);
 
     reset_start(scenario.reset_cycles);
-    foreach (scenario.resets[index]) reset_pulse(scenario.resets[index].cycle, scenario.resets[index].length);
+    foreach (scenario.resets[index]) begin
+      reset_pulse(scenario.resets[index].cycle, scenario.resets[index].length, scenario.resets[index].fall,
+                  scenario.resets[index].rise);
+    end
 
     while (jet_bus.cycle < scenario.end_cycle) @(posedge clk);
     jet_logger.finish();
@@ -47,6 +50,13 @@ module fu_jet_tb;
     $display("test %s seed %0d: %0d of %0d words sent, %0d APB transfers (%0d late), %0d output words in %0d frames",
              scenario.test_name, scenario.seed, sent, scenario.beat_count, jet_host.completed, jet_host.late,
              jet_monitor.words_seen, jet_monitor.frames_seen);
+    if (scenario.hold) $display("test %s: words held %0d cycles in all", scenario.test_name, jet_words_held());
+    foreach (jet_drivers[region]) begin
+      if (jet_drivers[region].handshakes.size() != 0) begin
+        $fatal(1, "region %0d: handshake check of cycle %0d not reached", region,
+               jet_drivers[region].handshakes[0].cycle);
+      end
+    end
     $display("test %s: %0d of %0d expected frames seen, end %0d", scenario.test_name, jet_monitor.frames_matched,
              scenario.frames.size(), jet_bus.cycle);
     if (sent != scenario.beat_count) $fatal(1, "%0d planned words were not sent", scenario.beat_count - sent);

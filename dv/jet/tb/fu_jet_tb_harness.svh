@@ -14,22 +14,23 @@ fu_jet_tb_if #(.REGIONS(REGIONS)) jet_bus (.clk(clk));
 // -----------------------------------------------------------------------------
 // Clock and cycle count
 // -----------------------------------------------------------------------------
-// The first rising edge ends cycle 0, at time 2. The reset falls at time 1,
-// before any edge.
+// The first rising edge ends cycle 0, at time CYCLE_TIME, and the reset falls
+// at time 1, before any edge. A cycle spans CYCLE_TIME steps, so rst_n can
+// move at nine points between two edges.
 initial begin : clock_run
   int unsigned cycle;
   cycle = 0;
   count_cycle(cycle);
-  #2;
+  #CYCLE_TIME;
   clk = 1'b1;
-  #1;
+  #HALF_CYCLE;
   clk = 1'b0;
   forever begin
-    #1;
+    #HALF_CYCLE;
     cycle++;
     count_cycle(cycle);
     clk = 1'b1;
-    #1;
+    #HALF_CYCLE;
     clk = 1'b0;
   end
 end
@@ -97,11 +98,65 @@ always @(posedge clk) begin
 end
 
 // -----------------------------------------------------------------------------
+// Power-on window
+// -----------------------------------------------------------------------------
+// The flops hold their power-on values until rst_n has passed both
+// synchronizer stages, with A + 1, the second edge that samples it low. Every
+// check therefore starts at edge A + 2, the first edge at which the datasheet
+// defines the outputs.
+initial begin : power_on_window
+  int unsigned low_edges;
+  low_edges = 0;
+  jet_bus.outputs_defined = 1'b0;
+  $assertoff;
+  while (low_edges < 2) begin
+    @(posedge clk);
+    if (!jet_bus.rst_n) begin
+      low_edges++;
+    end else if (low_edges != 0) begin
+      $fatal(1, "power-on reset sampled low at one edge only, in cycle %0d", jet_bus.cycle - 1);
+    end
+  end
+  @(negedge clk);
+  $asserton;
+  jet_bus.outputs_defined = 1'b1;
+end
+
+// -----------------------------------------------------------------------------
+// Port edges
+// -----------------------------------------------------------------------------
+// Every output may change only in the time step of a rising edge of clk,
+// where a neighbour on the same clock samples it. The monitor runs from time
+// 0 whatever the assertion control, and the values set up at time 0 are no
+// change.
+time last_rise;
+
+initial last_rise = 0;
+
+always @(posedge clk) last_rise <= $time;
+
+function automatic void port_moved(string port);
+  if ($time != 0 && $time != last_rise) begin
+    $fatal(1, "port edge: %s changed at time %0t, inside cycle %0d, away from a rising edge of clk", port, $time,
+           ($time + time'(CYCLE_TIME) - 1) / time'(CYCLE_TIME) - 1);
+  end
+endfunction
+
+always @(region_tready) port_moved("region_tready");
+always @(jet_bus.jet_tdata) port_moved("jet_tdata");
+always @(jet_bus.jet_tvalid) port_moved("jet_tvalid");
+always @(jet_bus.jet_tlast) port_moved("jet_tlast");
+always @(jet_bus.apb_prdata) port_moved("apb_prdata");
+always @(jet_bus.apb_pready) port_moved("apb_pready");
+always @(jet_bus.apb_pslverr) port_moved("apb_pslverr");
+always @(jet_bus.irq) port_moved("irq");
+
+// -----------------------------------------------------------------------------
 // Reset
 // -----------------------------------------------------------------------------
-// Both edges of rst_n fall in the middle of a cycle, away from the clock,
-// so the assertion acts asynchronously and the release reaches the
-// synchronizer at the next rising edge.
+// rst_n moves only between edges. A point within a cycle counts the steps
+// after the edge that starts the cycle, HALF_CYCLE being the falling clock
+// edge.
 
 // rst_n is low from time 1, and the edge ending cycle length samples it high
 task automatic reset_start(int unsigned length);
@@ -112,14 +167,22 @@ task automatic reset_start(int unsigned length);
   jet_bus.rst_n = 1'b1;
 endtask
 
-// rst_n falls in cycle first, and the edge ending cycle first + length
-// samples it high
-task automatic reset_pulse(int unsigned first, int unsigned length);
-  while (jet_bus.cycle + 1 < first) @(posedge clk);
-  @(negedge clk);
+// Waits from a point between edges to the given point of a later cycle
+task automatic reset_point(int unsigned cycle, int unsigned point);
+  if (point == 0 || point >= CYCLE_TIME) $fatal(1, "reset point %0d of cycle %0d is on an edge", point, cycle);
+  @(posedge clk);
+  while (jet_bus.cycle + 1 < cycle) @(posedge clk);
+  if (jet_bus.cycle + 1 != cycle) $fatal(1, "reset edge of cycle %0d planned after cycle %0d", cycle, jet_bus.cycle);
+  repeat (point) #1;
+endtask
+
+// rst_n falls at point fall of cycle first, and rises at point rise of cycle
+// first + length, so the edges ending cycles first to first + length - 1
+// sample it low
+task automatic reset_pulse(int unsigned first, int unsigned length, int unsigned fall, int unsigned rise);
+  reset_point(first, fall);
   jet_bus.rst_n = 1'b0;
-  while (jet_bus.cycle + 1 < first + length) @(posedge clk);
-  @(negedge clk);
+  reset_point(first + length, rise);
   jet_bus.rst_n = 1'b1;
 endtask
 
@@ -145,7 +208,8 @@ endfunction
 // they start does not change the stimulus.
 task automatic jet_start(fu_jet_tb_pkg::fu_jet_tb_scenario scenario);
   for (int region = 0; region < REGIONS; region++) begin
-    jet_drivers[region] = new(region, scenario.seed * 7 + 101 + 13 * region, jet_bus, scenario.beats[region]);
+    jet_drivers[region] = new(region, scenario.seed * 7 + 101 + 13 * region, jet_bus, scenario.beats[region],
+                              scenario.hold, scenario.handshakes[region]);
   end
   jet_host    = new(scenario.seed * 7 + 307, jet_bus, scenario.apb_actions);
   jet_monitor = new(jet_bus, WATCHDOG_SLACK);
@@ -161,6 +225,12 @@ task automatic jet_start(fu_jet_tb_pkg::fu_jet_tb_scenario scenario);
     jet_monitor.run();
   join_none
 endtask
+
+function automatic int unsigned jet_words_held();
+  int unsigned held = 0;
+  foreach (jet_drivers[region]) held += jet_drivers[region].held;
+  return held;
+endfunction
 
 function automatic int unsigned jet_words_sent();
   int unsigned sent = 0;

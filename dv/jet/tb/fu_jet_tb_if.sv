@@ -13,12 +13,16 @@ interface fu_jet_tb_if #(
   int unsigned        cycle;
   logic               rst_n;
 
+  // Low until the power-on reset has reached every flop of the block, so
+  // that monitors and drivers ignore the outputs before then
+  bit                 outputs_defined;
+
   // Drivers and the APB host write these through a virtual interface, and
   // lint does not count that as a driver.
   /* verilator lint_off UNDRIVEN */
-  logic        [63:0] region_tdata [REGIONS];
-  logic               region_tvalid[REGIONS];
-  logic               region_tlast [REGIONS];
+  logic        [63:0] region_tdata    [REGIONS];
+  logic               region_tvalid   [REGIONS];
+  logic               region_tlast    [REGIONS];
 
   logic        [15:0] apb_paddr;
   logic               apb_psel;
@@ -31,7 +35,7 @@ interface fu_jet_tb_if #(
 
   // The region drivers read this through a virtual interface
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               region_tready[REGIONS];
+  logic               region_tready   [REGIONS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic        [63:0] jet_tdata;

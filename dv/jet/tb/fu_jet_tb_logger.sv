@@ -36,10 +36,9 @@ module fu_jet_tb_logger #(
   // Per-edge sampling
   // ---------------------------------------------------------------------------
   // Every line carries the number of the cycle whose port values it shows.
-  // The outputs of cycle 0 are the simulator's power-on values, before the
-  // reset has reached every flop, so that cycle logs only the reset. The
-  // region drivers present a word only while region_tready is high, so every
-  // IN line is a transfer.
+  // The outputs are defined from the cycle after the power-on reset has
+  // reached every flop, so the cycles before it log only the reset. Every IN
+  // line is a transfer, a word with region_tready high.
   always @(posedge bus.clk) begin
     if (file != 0 && bus.cycle == 0) begin
       $fdisplay(file, "0 CONFIG %s", settings);
@@ -49,23 +48,25 @@ module fu_jet_tb_logger #(
       setup_cycle    <= 0;
     end else if (file != 0) begin
       if (bus.rst_n != previous_reset) $fdisplay(file, "%0d RESET %0d", bus.cycle, bus.rst_n);
-      for (int region = 0; region < REGIONS; region++) begin
-        if (bus.region_tvalid[region]) begin
-          $fdisplay(file, "%0d IN %0d %016h %0d", bus.cycle, region, bus.region_tdata[region],
-                    bus.region_tlast[region]);
-        end
-      end
-      if (bus.apb_psel && !bus.apb_penable) setup_cycle <= bus.cycle;
-      if (bus.apb_psel && bus.apb_penable && bus.apb_pready) begin
-        $fdisplay(file, "%0d APB %s %04h %08h %01h %0d %0d", bus.cycle, bus.apb_pwrite ? "W" : "R", bus.apb_paddr,
-                  bus.apb_pwrite ? bus.apb_pwdata : bus.apb_prdata, bus.apb_pstrb, bus.apb_pslverr, setup_cycle);
-      end
-      if (bus.jet_tvalid) $fdisplay(file, "%0d OUT 0 %016h %0d", bus.cycle, bus.jet_tdata, bus.jet_tlast);
-      output_words <= output_words + 32'(bus.jet_tvalid);
-      if (!irq_logged || bus.irq != previous_irq) $fdisplay(file, "%0d IRQ %0d", bus.cycle, bus.irq);
-      irq_logged     <= 1'b1;
       previous_reset <= bus.rst_n;
-      previous_irq   <= bus.irq;
+      if (bus.apb_psel && !bus.apb_penable) setup_cycle <= bus.cycle;
+      if (bus.outputs_defined) begin
+        for (int region = 0; region < REGIONS; region++) begin
+          if (bus.region_tvalid[region] && bus.region_tready[region]) begin
+            $fdisplay(file, "%0d IN %0d %016h %0d", bus.cycle, region, bus.region_tdata[region],
+                      bus.region_tlast[region]);
+          end
+        end
+        if (bus.apb_psel && bus.apb_penable && bus.apb_pready) begin
+          $fdisplay(file, "%0d APB %s %04h %08h %01h %0d %0d", bus.cycle, bus.apb_pwrite ? "W" : "R", bus.apb_paddr,
+                    bus.apb_pwrite ? bus.apb_pwdata : bus.apb_prdata, bus.apb_pstrb, bus.apb_pslverr, setup_cycle);
+        end
+        if (bus.jet_tvalid) $fdisplay(file, "%0d OUT 0 %016h %0d", bus.cycle, bus.jet_tdata, bus.jet_tlast);
+        output_words <= output_words + 32'(bus.jet_tvalid);
+        if (!irq_logged || bus.irq != previous_irq) $fdisplay(file, "%0d IRQ %0d", bus.cycle, bus.irq);
+        irq_logged   <= 1'b1;
+        previous_irq <= bus.irq;
+      end
       // A failed assertion stops the simulator without closing the log
       $fflush(file);
     end

@@ -22,6 +22,10 @@ package fu_jet_tb_pkg;
   localparam int LATENCY = 196;
   localparam int HEADER_BIT = 63;
 
+  // Simulation steps of one clock cycle, and the point of the falling edge
+  localparam int unsigned CYCLE_TIME = 10;
+  localparam int unsigned HALF_CYCLE = CYCLE_TIME / 2;
+
   // ---------------------------------------------------------------------------
   // Transactions
   // ---------------------------------------------------------------------------
@@ -42,7 +46,14 @@ package fu_jet_tb_pkg;
   typedef struct {
     int unsigned cycle;
     int unsigned length;
+    int unsigned fall;
+    int unsigned rise;
   } reset_action_t;
+
+  typedef struct {
+    int unsigned cycle;
+    bit          taken;
+  } handshake_expect_t;
 
   typedef struct {
     int unsigned close;

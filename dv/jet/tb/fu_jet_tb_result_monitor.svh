@@ -50,7 +50,7 @@ class fu_jet_tb_result_monitor;
   task run();
     forever begin
       @(posedge bus.clk);
-      if (bus.jet_tvalid) begin
+      if (bus.outputs_defined && bus.jet_tvalid) begin
         words_seen++;
         if (bus.jet_tdata[HEADER_BIT]) frame_id = bus.jet_tdata[15:0];
         if (bus.jet_tlast) begin

@@ -9,7 +9,9 @@ class fu_jet_tb_scenario;
   int unsigned            reset_cycles;
   int unsigned            end_cycle;
   int unsigned            beat_count;
+  bit                     hold;
   mailbox #(link_beat_t)  beats        [REGIONS];
+  handshake_expect_t      handshakes   [REGIONS] [$];
   mailbox #(apb_action_t) apb_actions;
   reset_action_t          resets       [      $];
   frame_expect_t          frames       [      $];
@@ -21,6 +23,7 @@ class fu_jet_tb_scenario;
   local int unsigned      last_beat    [REGIONS];
   local int unsigned      last_apb;
   local int unsigned      last_frame;
+  local int unsigned      reset_end;
 
   function new();
     test_name    = "unnamed";
@@ -28,7 +31,9 @@ class fu_jet_tb_scenario;
     reset_cycles = 8;
     end_cycle    = 0;
     beat_count   = 0;
+    hold         = 1'b0;
     last_apb     = 0;
+    reset_end    = 0;
     last_frame   = 0;
     apb_actions  = new();
     foreach (beats[region]) begin
@@ -82,10 +87,16 @@ class fu_jet_tb_scenario;
   // TEST name, SEED n, RESET_CYCLES n, END cycle, SIZES regions kept (must
   // match the build), EXPECT_EMITTED n and EXPECT_DISCARDED n (for the
   // checker), EXPECT_FRAME close id (for the watchdog), W cycle region data
-  // last, A cycle W address data strobes, A cycle R address, R cycle length.
-  // Cycles are absolute. An A line gives the access cycle of the transfer,
-  // whose setup phase is the cycle before it. Beats of one region, transfers
-  // and expected frames come in increasing cycle order.
+  // last, A cycle W address data strobes, A cycle R address, R cycle length
+  // with an optional fall point and rise point, HOLD 1 (the drivers hold a
+  // word until it is transferred) and T cycle region taken (whether the word
+  // presented in that cycle is transferred with the edge ending it). Cycles
+  // are absolute. An A line gives the access cycle of the transfer, whose
+  // setup phase is the cycle before it. rst_n falls in cycle and rises in
+  // cycle + length, at the points given in steps after the edge that starts
+  // each cycle, HALF_CYCLE by default. Beats and handshake checks of one
+  // region, transfers, resets and expected frames come in increasing cycle
+  // order.
   function void load(string file_path);
     int            file;
     int unsigned   region;
@@ -170,14 +181,45 @@ class fu_jet_tb_scenario;
           void'(apb_actions.try_put(action));
         end
         "R": begin
-          expect_count(3);
-          resets.push_back('{cycle: decimal(1), length: decimal(2)});
+          reset_action_t reset;
+          if (tokens.size() != 3) expect_count(5);
+          reset.cycle  = decimal(1);
+          reset.length = decimal(2);
+          reset.fall   = tokens.size() == 5 ? decimal(3) : HALF_CYCLE;
+          reset.rise   = tokens.size() == 5 ? decimal(4) : HALF_CYCLE;
+          if (reset.length == 0) fail("has a reset of no edge");
+          if (reset.fall == 0 || reset.fall >= CYCLE_TIME || reset.rise == 0 || reset.rise >= CYCLE_TIME) begin
+            fail("has a reset point outside a cycle");
+          end
+          if (reset.cycle <= reset_end) fail("does not start after the previous reset has ended");
+          reset_end = reset.cycle + reset.length;
+          resets.push_back(reset);
+        end
+        "HOLD": begin
+          expect_count(2);
+          hold = decimal(1) != 0;
+        end
+        "T": begin
+          handshake_expect_t handshake;
+          expect_count(4);
+          region = decimal(2);
+          if (region >= REGIONS) fail("names a region beyond REGIONS");
+          handshake.cycle = decimal(1);
+          if (tokens[3] != "0" && tokens[3] != "1") fail("has a bad taken field");
+          handshake.taken = tokens[3] == "1";
+          if (handshakes[region].size() != 0 && handshake.cycle <= handshakes[region][$].cycle) begin
+            fail("is not after the region's previous handshake check");
+          end
+          handshakes[region].push_back(handshake);
         end
         default: fail("is not understood");
       endcase
     end
     $fclose(file);
     if (end_cycle == 0) $fatal(1, "scenario %s has no END line", path);
+    if (resets.size() != 0 && resets[0].cycle <= reset_cycles) begin
+      $fatal(1, "scenario %s has a reset in cycle %0d, before the first reset ends", path, resets[0].cycle);
+    end
   endfunction
 
 endclass
