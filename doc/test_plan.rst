@@ -13,6 +13,18 @@ The testbench writes a log of every input word, APB transfer, reset edge, tready
 
 Bound SystemVerilog checkers in ``dv/checkers`` carry the handshake, FIFO and schedule assertions of every unit, and they run in every test. The hardest units (linker, PUPPI and sorter) also have unit testbenches whose expected values come from the same model, and the RAM wrapper has a random testbench against a behavioral reference.
 
+Power-on window
+---------------
+
+Every flop starts with a random value (``--x-initial unique`` and ``+verilator+rand+reset+2``) and keeps it until the first reset has passed both synchronizer stages. The testbench drops ``rst_n`` half a cycle before the first rising edge, so edge 0 is edge A of the interface datasheet's reset section and the outputs are defined from cycle 2. The testbench turns every assertion off at time 0 and on again at the falling edge after edge 1, so the first edge that the assertions sample is edge 2. The logger writes output words, APB completions and irq changes from edge A + 2 of the first reset, and the sink reads ``out_tvalid`` from the same edge. Input words and ``rst_n`` are logged from edge 0. No check starts later than edge 2.
+
+Port-edge monitor
+-----------------
+
+A monitor in ``tb_top`` runs in every top-level test and in the throughput and accuracy runs. Every output port of ``fu_top`` (``out_tdata``, ``out_tvalid``, ``out_tlast``, ``apb_prdata``, ``apb_pready``, ``apb_pslverr`` and ``irq``) may change only in the time step of a rising edge of ``clk``, at power-on and at every reset too. The values that the simulator gives at time 0 are not a change. The monitor prints the first 20 other changes with their port, new value and time after the last rising edge, and the test fails at its end when there was any.
+
+A cycle of the testbench lasts 100 time units, so ``rst_n`` can change at any whole percent of a cycle. A RESET line of a scenario gives edge A relative to the event's close, the number of edges that sample ``rst_n`` low, and optionally the percent of the cycle after the preceding rising edge at which ``rst_n`` falls and later rises. Without it ``rst_n`` changes in the time step of that edge, just after it.
+
 Suites and make targets
 =======================
 
@@ -156,9 +168,11 @@ The tests below break the input contract, stall the sink and reset the block in 
    * - sticky_rise_cycles
      - Every sticky bit raised alone with only its IRQ_ENABLE bit set, so the irq edge gives the cycle of the rise: capacity and range on an object link and on the vertex link, a lost and a replaced frame, a lone header in C after an open frame whose FRAMING goes to the next event, an older pending ID, a header-only event whose vertex header is the last word and the barrel events around it, stalls of SLACK and SLACK + 1 cycles, and drops. DISCARD_COUNT, DROP_COUNT and EVENT_COUNT are read in three cycles around each edge.
    * - reset_mid_traffic, reset_mid_traffic_seed2
-     - Resets mid-frame on each link while an earlier event is being emitted, and during APB transfers.
+     - Resets whose first cycle in reset, A + 2, falls mid-frame on each link while an earlier event is being emitted, and during APB transfers. The first access after each reset is already under way when the reset comes.
    * - reset_near_close
-     - Resets at the close edge and in the cycles before the close is accepted.
+     - Resets whose first cycle in reset lies at the close edge and in the cycles around it, so the close is taken and kept, taken at edge A + 1 and lost, or never taken.
+   * - reset_alone
+     - Ten resets of the block alone in traffic, with ``rst_n`` falling at 0, 1, 13, 25, 37, 50, 64, 73, 88 and 99 percent of cycle A. The last word of an output frame is presented in cycle A, in cycle A + 1, where it is still transferred, and in cycle A + 2, where it is cut. The sink holds ``out_tready`` low from before A to after the release, and in another reset up to edge A only, so the held word goes at edge A + 1. A register write and a table write complete with edge A + 1, so the register reads zero after the release and the table entry keeps its value. An access whose setup cycle is A or A + 2 completes at edge R + 3. Two of the resets are pulses that a single edge samples low. The events in flight are lost, and the block is programmed again after each release.
 
 Coverage tests
 --------------
@@ -226,16 +240,16 @@ A recipe that cannot apply at the sizes under test stops the generator with its 
 
 Because PUPPI_SATURATE cannot rise at the reduced size, neither make target checks its rise edge at a PAIR_UNITS below 16, which the interface datasheet gives as C + 205 + PAIR_UNITS. The suite's puppi_saturate and sticky_rise_cycles tests pass at that edge with ``FU_SIZES="PAIR_UNITS=9" bash dv/tests/run_test.sh <test>``, which is not part of CI. The throughput, accuracy and coverage runs are at the full size only.
 
-The results below were measured by ``make test-reduced JOBS=2`` from an empty build folder, on 8 cores shared with other builds at a load average of 10 to 16, when the suite held 63 tests. The CI run of ``make check`` with the 64 tests of the present suite passed 63 and skipped puppi_saturate.
+The results below were measured with the command of ``make test-reduced JOBS=2`` from an empty build folder, on 8 cores shared with other builds at a load average of 9 to 11, over the 65 tests of the present suite.
 
 ============================= ==========================
 Figure                        Result
 ============================= ==========================
-Tests passed                  62 of 63
+Tests passed                  64 of 65
 Tests failed                  0
 Tests skipped                 1 (puppi_saturate)
-Wall time, build included     146 s
-Testbench build               52 s
+Wall time, build included     72 s
+Testbench build               30 s
 ============================= ==========================
 
 Gate-level run
@@ -252,8 +266,9 @@ Check                Pass condition
 ==================== ================================================================================================
 Cell models          Both traces complete, every known value equal, at least 47 of 48 outputs known in each sample
 Top-level test       back_to_back_full in Verilator with the netlist and the RAM macro models, checked by the model
-Reset from X         In Icarus with the platform's models, out_tvalid, out_tlast, apb_pready, apb_pslverr and irq known
-                     in every cycle from reset, a CONFIG_ID read right, and the check failing with each forced to X
+Reset from X         In Icarus with the platform's models and rst_n low from time 0, out_tvalid, out_tlast, apb_pready,
+                     apb_pslverr and irq known at every falling edge from the one after the second rising edge on, a
+                     CONFIG_ID read right, and the check failing with each forced to X
 ==================== ================================================================================================
 
 Unit testbenches
@@ -301,7 +316,7 @@ The unit testbenches and their cases are listed below.
    * - sort_reduced_random, sort_reduced_mixed, sort_reduced_directed
      - The sorter cases at the TRACKS, PAIR_UNITS and CANDIDATES of ``syn/reduced.mk``, where candidate truncation happens.
    * - ram_wrappers
-     - fu_ram_1r1w and fu_reset_sync against behavioral references with random traffic, in the flop build and with the macro models.
+     - fu_ram_1r1w against a behavioral reference with random traffic, in the flop build and with the macro models. fu_reset_sync with ``rst_n_async`` changing 400 times at random points between rising edges, each level held for zero to five edges, so pulses that no edge or a single edge samples are included. ``rst_n_sync`` must show from just after edge k to edge k + 1 the level sampled at edge k - 1. It is checked just after every edge, mid-cycle, just before every edge and just after every change of ``rst_n_async``, and it must never change away from a rising edge.
 
 Cover points
 ============
@@ -462,7 +477,7 @@ Note that the table lookup in fu_puppi is evaluated for pairs that the cone or a
 Results
 -------
 
-The figures below were measured by ``make coverage`` (``dv/coverage/run_coverage.sh correlator``) in the CI run of ``make check``, over the 64 tests of ``tests.list``, all passing. The exclusions remove 164 annotated lines and 84 branch arms.
+The figures below were measured by ``make coverage`` (``dv/coverage/run_coverage.sh correlator``) in the CI run of ``make check``, over 64 tests of ``tests.list``, all passing. The list also holds reset_alone, which that run did not include. The exclusions remove 164 annotated lines and 84 branch arms.
 
 ============================== ========================= =========================
 Scope                          Lines                     Branch arms

@@ -9,9 +9,21 @@ Verification design
 
 Every top-level test drives ``fu_vtx_top`` from the SystemVerilog testbench in ``dv/vtx/tb``. Link drivers play the words of the 18 track links, an APB host runs the test's register transfers and resets, and a logger writes every input word, APB transfer, reset edge, output word and irq change. The scenario of a test is written by ``dv/vtx/gen_vtx_cases.py`` from its definition in ``dv/tests/cases/vtx`` and the recipe that the definition names, so a test is fixed by its recipe and seed.
 
-The checker ``dv/vtx/model/fu_vtx_check.py`` replays the log through the bit-exact model ``dv/vtx/model/fu_vtx_model.py``, which is written from the interface datasheet. It compares every output word in its cycle, every APB read and error response and the irq level with the model. A test passes when every comparison matches and the number of emitted and discarded events is the one that the test expects.
+A clock cycle of the testbench lasts eight time steps. A reset of a scenario holds ``rst_n`` low at a given number of rising edges, and it falls and rises at a given step of a cycle, the falling clock edge unless the scenario names another. No edge of ``rst_n`` shares a time step with a rising edge of ``clk``, so every edge of ``rst_n`` is first sampled at a known rising edge.
+
+The checker ``dv/vtx/model/fu_vtx_check.py`` replays the log through the bit-exact model ``dv/vtx/model/fu_vtx_model.py``, which is written from the interface datasheet. It compares every output word in its cycle, every APB read and error response and the irq level with the model. The model passes ``rst_n`` as sampled at each rising edge through two stages, so a reset first sampled at edge A shows at the outputs from cycle A + 2, and the logic works again from edge R + 2 when ``rst_n`` is first sampled high at edge R. An APB transfer must complete in cycle c + 1, where c is the first cycle from its first access cycle on in which the logic is out of reset and stays out of reset in cycle c + 1. A transfer under way at a reset therefore completes normally when that falls in cycle A + 1 or earlier, and otherwise in cycle R + 3. A test passes when every comparison matches and the number of emitted and discarded events is the one that the test expects.
 
 Bound SystemVerilog checkers in ``dv/vtx/checkers`` carry the assertions of every unit and run in every test, so an assertion failure fails the test. The testbench stops a test that runs 2,000 cycles past its planned end.
+
+Power-on
+--------
+
+At power-on every flop holds the simulator's random initial value until the first reset has passed both synchronizer stages, which it does with edge A + 1, where A is the first edge that samples ``rst_n`` low. The testbench drops ``rst_n`` before the first edge, so A is edge 0. The datasheet defines the outputs from cycle A + 2, and every check starts at that edge. The testbench turns all assertions off at time 0 and on again after edge A + 1 (``$assertoff`` and ``$asserton``). The logger writes no APB response, output word or irq level before cycle A + 2, and the model check compares from that cycle on. The throughput and accuracy runs use the same testbench and checker. The unit test of ``fu_vtx_hist`` (``dv/vtx/unit/fu_vtx_hist_tb.sv``) drives the unit's own reset, which resets its flops at the first rising edge, and its assertions run from the edge after it.
+
+Port-edge monitor
+-----------------
+
+The bound checker ``dv/vtx/checkers/fu_vtx_port_checker.sv`` watches every output port of ``fu_vtx_top``, which are ``vertex_tdata``, ``vertex_tvalid``, ``vertex_tlast``, ``apb_prdata``, ``apb_pready``, ``apb_pslverr`` and ``irq``. A neighbour on the same clock samples these ports only at rising edges of ``clk``, so a change at any other time reaches it untimed. A port that changes outside the time step of a rising edge stops the test with ``$error``, which names the port, the time and its distance from the last rising edge. The monitor runs in every test that builds the checkers, from time 0 on and through every reset, and ``$assertoff`` does not reach it. Only the settling of initial values at time 0 is let through.
 
 Suites
 ======
@@ -23,6 +35,7 @@ Target         Script                                  Content
 ============== ======================================= ========================================================
 vtx-test-top   ``dv/vtx/run_suite.sh``                 Every test of ``dv/vtx/tests.list``
 vtx-throughput ``dv/vtx/throughput/run_throughput.sh`` 10,000 events in one back-to-back stream (section 4)
+vtx-two-modes  ``dv/vtx/run_two_modes.sh``             The vertex finder feeding two correlators (section 5)
 vtx-coverage   ``dv/coverage/run_coverage.sh vtx``     Line, branch and cover point coverage of the same tests
 vtx-mutants    ``dv/vtx/mutants/run_vtx_mutants.sh``   The mutant table of ``dv/vtx/mutants``
 ============== ======================================= ========================================================
@@ -164,7 +177,9 @@ The tests below cover the register map, the sticky bits and reset.
    * - vtx_regs_header
      - The transfers of the software register header's program, checked against the register map.
    * - vtx_reset_mid_traffic
-     - Resets at several points of an event and frames that started in reset.
+     - Resets first sampled at A = C - 30, C + 1, C + 2, C + 40 and C + 81 to C + 84 of an event, so that the close is taken and lost, the accept edge runs and the event is lost, no word of the frame leaves, the header leaves alone, and the frame leaves whole. Frames that started in reset.
+   * - vtx_reset_alone
+     - Eight resets of the block alone while the track links and the APB host run on, with ``rst_n`` falling at every step of a cycle from 1 to 7 and rising at steps 1 to 7. They fall in a cycle with the vertex word (``tvalid`` and ``tlast`` high) on the output links, in one with the header word, in the cycle before the header, while frames fill and while events are in flight, and in the setup, first access and completion cycles of an APB transfer. Two of them are sampled low at a single edge, one of which falls at step 7 and rises at step 1 of the next cycle. ``irq`` is high at every reset and frames of the next event run through it. The outputs follow the model, and the port-edge monitor runs throughout.
    * - vtx_apb_first_cycle_after_reset
      - APB transfers whose access cycle is one of the first cycles after a reset.
 
@@ -219,12 +234,75 @@ Run time
 
 The testbench is built with the same sources and options as the suite's, except that its C++ is compiled at -O2 instead of Verilator's -Os, which halves the simulation time, and with VTX_JOBS compile jobs. It builds while the 40 segments are generated in parallel, one job fewer at a time. The simulation and the model check each take one core, so the time after the build does not fall with more jobs.
 
-``make vtx-throughput JOBS=4`` took 345 s in its last run, on a machine of 8 cores that other builds and a layout shared. The build and the generation took 96 s, the simulation with the model check beside it 246 s (188 s of processor time for 630,159 cycles), and the latency measurement 3 s. A run before it, with less load on the machine, took 250 s.
+``dv/vtx/throughput/run_throughput.sh`` with ``VTX_JOBS=2``, which is what ``make vtx-throughput JOBS=2`` runs, took 221 s in its last run, on a machine of 8 cores that other builds and a layout shared. The build and the generation took 105 s, the simulation with the model check beside it 115 s, and the latency measurement 1 s.
+
+Two-mode run
+============
+
+Bench
+-----
+
+``make vtx-two-modes`` (``dv/vtx/run_two_modes.sh``) builds ``fu_vtx_top`` and two instances of ``fu_top`` in the testbench ``dv/vtx/two_modes/fu_vtx_two_modes_tb.sv``, with every bound checker of both blocks. Output link 0 drives the vertex link of correlator A and output link 1 that of correlator B, wire for wire. OUTPUT_MODE sets link 0 to barrel and link 1 to endcap mode. Both correlators get the same object frames, which end before the vertex frame of their event, and their ``out_tready`` is held high. The three blocks run on one clock, and each writes its own log in the format of its model's checker. ``dv/vtx/two_modes/vtx_two_modes.py`` writes the scenario of each case from its case file in ``dv/tests/cases/vtx`` and runs the checks that follow the simulation. The testbench is built once and runs the two cases below.
+
+.. list-table:: Two-mode cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Content
+   * - vtx_review_two_modes
+     - 12 events after one reset of all three blocks.
+   * - vtx_two_modes_vertex_reset
+     - 16 events in four segments. The vertex finder alone is reset at the end of each of the first three segments, while both correlators run on with their own ``rst_n``.
+
+The correlators leave the power-on reset together with the vertex finder and keep ``rst_n`` high from then on. Every flop is unknown until edge A + 1 of the power-on reset, where edge A = 0 is the first that samples ``rst_n`` low. The testbench therefore turns all assertions off at time 0 and on again at the falling edge after edge A + 1. The loggers write no output before cycle A + 2, and the link checks of section 5.3 start at the same point.
+
+Resets of the vertex finder alone
+---------------------------------
+
+Each segment of vtx_two_modes_vertex_reset programs the vertex finder, enables it and sends four events whose last input words are 80 cycles apart. The reset of a segment hits the vertex frame of its third event, whose header word leaves in cycle C + 83 and vertex word in cycle C + 84. ``rst_n`` of the vertex finder is low at six edges from edge A. It falls and rises at one time step of its cycle, away from both clock edges. The fourth event has closed by edge A and is lost in flight, but both correlators still get its object frames, so its pending frames are replaced by those of the next event. After release the vertex finder is programmed again and the next segment starts.
+
+The three resets are listed below. A cycle has eight time steps, and the falling clock edge is at step 4.
+
+.. list-table:: Resets of the vertex finder alone
+   :header-rows: 1
+   :widths: 12 18 10 60
+
+   * - Reset
+     - First edge low
+     - Step
+     - At the output links
+   * - vertex
+     - A = C + 84
+     - 2
+     - ``rst_n`` falls in the cycle in which the vertex word (``tvalid`` and ``tlast`` high) is on the links. The frame leaves whole.
+   * - header
+     - A = C + 83
+     - 6
+     - ``rst_n`` falls after the header word is driven and before the vertex word is. The frame leaves whole.
+   * - cut
+     - A = C + 82
+     - 3
+     - The logic enters reset with edge A + 1, between the header word and the vertex word. The header word leaves alone and the frame is cut.
+
+The first event of each later segment sends its object frames in cycles C + 4 to C + 40 of that event. Both correlators then start a write that clears STICKY with its setup phase in cycle C + 56, and reads of STICKY in cycles C + 66 and C + 96, before and after the event's vertex header in cycle C + 83. No object link carries a header between the clear and the second read, so a FRAMING bit in the second read comes from the vertex link alone.
+
+Checks
+------
+
+A case passes when all of the checks below pass. The reset checks run in vtx_two_modes_vertex_reset only.
+
+* Link checks, in the testbench. A word is driven at an edge when the link holds it at the end of that edge's time step. For each correlator the testbench counts the words that it samples with ``tvalid`` high and that equal the word driven at the edge before, the words that differ from it, and the driven words with ``tvalid`` high that are gone at the next edge. It also counts every change of a vertex link signal outside the time step of a rising edge of ``clk``. The check fails on any differing word, any word gone before its edge or any such change, and when a link carries no word.
+* Model checks. ``dv/vtx/model/fu_vtx_check.py`` compares the vertex finder's log with its model, so every word on the output links is the one that the datasheet gives for its cycle, the reset timing included. ``dv/model/fu_check.py`` compares each correlator's log with the correlator model, which takes the words that appeared on that correlator's own vertex link. The number of emitted vertex finder events and of correlator closes must be the scenario's. In the reset case at least one emitted correlator event must carry FRAMING.
+* Header checks. The event IDs of each correlator's output headers must be those of the events that the vertex finder emits, in order, and every header must carry the mode of its link. In the reset case FRAMING must be set on the first event after each reset and on no other, because the object frames of the lost event were replaced. No header may carry CAPACITY, RANGE, MODE, DISCARD or NO_VERTEX. The two modes must give different candidates on at least one event.
+* Reset checks, from the logs of the three blocks. Each reset must be first sampled low at its edge A and high at edge A + 6, and the header and vertex words must leave the vertex finder in the cycles of the table above. No output word may leave in cycles A + 2 to A + 7. Each correlator's log must hold exactly the vertex link words of the vertex finder's log for its link, in the same cycles. The whole vertex frames on each correlator's vertex link must be those of the emitted events, and the only cut frame must be that of the cut reset. STICKY.FRAMING must be clear in the first read after each reset, and set in the second read after the cut reset and clear after the other two. Each correlator must take a whole vertex frame after every release, and the model check compares every later event.
+
+The link checks show that each correlator took every vertex word whole as the vertex finder drove it at an edge, or not at all, and that the links change only at rising edges. The vertex finder's model check shows that these are the words of the datasheet, and the log comparison that each correlator took them in the same cycles. The cut frame and the STICKY reads show that a frame cut by the reset stays open in the correlator and that the next vertex header ends it as a lost ``tlast`` and raises FRAMING, as the correlator datasheet states.
 
 Cover points
 ============
 
-The cover points are concurrent cover properties in ``dv/vtx/coverage/fu_vtx_cover.sv``. One cover module per unit is bound into that unit for the coverage build only, so the cover points see the unit's own signals. The description of each point is the comment line above its label. The hits and the number of tests that hit each point, given in the table below, were read from the merged coverage database of ``make vtx-coverage`` (``dv/coverage/run_coverage.sh vtx``) in the CI run of ``make check``, over the 49 tests of ``dv/vtx/tests.list``.
+The cover points are concurrent cover properties in ``dv/vtx/coverage/fu_vtx_cover.sv``. One cover module per unit is bound into that unit for the coverage build only, so the cover points see the unit's own signals. The description of each point is the comment line above its label. The hits and the number of tests that hit each point, given in the table below, were read from the merged coverage database of ``make vtx-coverage`` (``dv/coverage/run_coverage.sh vtx``) in the CI run of ``make check``, over 49 tests of ``dv/vtx/tests.list``. That run did not include ``vtx_reset_alone`` and used the reset synchronizer that cleared both stages at the falling edge of ``rst_n``. Coverage has not been measured on the present synchronizer, which samples both edges.
 
 ========================== ==== ==================================== ===== =====
 Cover point                Unit Description                          Hits  Tests
@@ -308,7 +386,7 @@ The constant function of ``rtl/include/fu_vtx_phase.vh``, which fu_vtx_merge, fu
    * - The constant functions ``vector_count`` and ``level_count`` of ``fu_vtx_merge_tree.v`` and ``sign_constant`` of ``fu_vtx_centroid.v``
      - Each is called only in localparams, so it runs at elaboration and never in simulation
 
-The figures below were measured by ``make vtx-coverage JOBS=2`` (``dv/coverage/run_coverage.sh vtx``) over the 49 tests of ``dv/vtx/tests.list``, all passing. The exclusions remove 33 lines and 15 branch arms, and none of them was hit, so without any exclusion the same run covers 876 of 909 lines (96.37 %) and 448 of 463 branch arms (96.76 %), and the uncovered lines and arms are exactly the excluded ones.
+The figures below were measured by ``make vtx-coverage JOBS=2`` (``dv/coverage/run_coverage.sh vtx``) over the same 49 tests, all passing, with the same synchronizer as the cover point counts above. The exclusions remove 33 lines and 15 branch arms, and none of them was hit, so without any exclusion the same run covers 876 of 909 lines (96.37 %) and 448 of 463 branch arms (96.76 %), and the uncovered lines and arms are exactly the excluded ones.
 
 .. list-table:: Code coverage of rtl/fu_vtx_*.v
    :header-rows: 1
