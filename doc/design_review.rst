@@ -238,3 +238,23 @@ The jet engine's plan was reviewed before its design work by a reviewer who had 
      - minor
      - No event closes while REGION_ENABLE is zero.
      - jet_review_j5
+
+Reset of one block alone
+========================
+
+The finding below lies between blocks that feed each other on one clock, each with its own ``rst_n``, and holds for all three block tops, which share the reset synchronizer. reset_alone runs under ``make test``, vtx_reset_alone under ``make vtx-test-top`` and jet_reset_alone under ``make jet-test-top``.
+
+.. list-table:: Finding between blocks
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - B1
+     - One block is reset while its neighbours run. The synchronizer cleared its flops as soon as ``rst_n`` fell, so the link and handshake outputs changed off the clock edge, inside a neighbour's setup and hold window and on no timed path. The jet engine's ``region_tready`` fell in mid-cycle and a correlator's flops could see two values of ``out_tready`` at one edge, which retires a word twice or hangs a bank. A vertex word with ``tvalid`` and ``tlast`` high and some z0 bits already cleared was taken by a correlator as a complete frame.
+     - critical
+     - Both edges of ``rst_n`` pass the synchronizer's two flops, which have no reset, so every other flop is cleared just after a clock edge and every output changes only after an edge, where its timing is checked.
+     - The port-edge monitors of the three top-level testbenches, reset_alone, vtx_reset_alone, jet_reset_alone, the vertex finder reset-alone run of ``make vtx-two-modes``, the structural reset check of ``make elab``, and the clear-arc output lines of the layout sign-off

@@ -9,7 +9,7 @@ Overview
 
 Fusilier-PF is a fixed-latency particle-flow and PUPPI pile-up correlator for one detector region. It takes up to 30 tracks, 20 hadronic clusters, 15 EM clusters, 4 muons and one vertex word per event on five input links, and emits an event header followed by up to 32 PUPPI-weighted candidates sorted by descending pT. A new event can start every 63 cycles. The last output word of every event leaves exactly L = 296 cycles after the last input word of that event while the sink is ready.
 
-The block runs on one clock (``clk``, 425 MHz) and one asynchronous active-low reset (``rst_n``). The APB port is synchronous to ``clk``. There is one clock domain and one reset domain.
+The block runs on one clock (``clk``, 425 MHz) and one active-low reset (``rst_n``), which may change at any time and is synchronized inside (section 10). The APB port is synchronous to ``clk``. There is one clock domain and one reset domain.
 
 This document specifies everything that can be seen at the ports of ``fu_top``: framing, word formats, the arithmetic that decides every output bit, registers, tables, errors and reset. A bit-exact model can be written from it alone.
 
@@ -22,7 +22,7 @@ The ports of ``fu_top`` are listed below. Every input link is an AXI4-Stream sub
 Port               Direction Width  Description
 ================== ========= ====== ==================================================
 clk                in        1      Clock, 425 MHz
-rst_n              in        1      Asynchronous reset, active low
+rst_n              in        1      Reset, active low, may change at any time, synchronized inside
 track_tdata        in        64     Track link word
 track_tvalid       in        1      Track link word valid
 track_tlast        in        1      Last word of a track frame
@@ -305,9 +305,9 @@ Bits   Field       Meaning
 Timing and drop rule
 --------------------
 
-An event with n candidates is scheduled to present its header in cycle S = C + L - n, so its last word leaves in cycle C + L when ``out_tready`` stays high. The words of one event are presented in consecutive cycles, and ``out_tvalid`` is never withdrawn before ``tlast`` is accepted. Between events ``out_tvalid`` is low, except for the late presentation described below.
+An event with n candidates is scheduled to present its header in cycle S = C + L - n, so its last word leaves in cycle C + L when ``out_tready`` stays high. The words of one event are presented in consecutive cycles, and ``out_tvalid`` is never withdrawn before ``tlast`` is accepted, except by a reset of the block (section 10). Between events ``out_tvalid`` is low, except for the late presentation described below.
 
-An event is committed once its header is presented, and a committed event is always completed. When the previous event still holds the link at S, the event is presented in the first cycle after the previous event's last word is accepted, provided that cycle is at most S + SLACK. Otherwise it is dropped whole. The drop is taken at the clock edge that ends cycle S + SLACK - 1 when the previous event still holds the link after that edge, since the event can then no longer be presented by S + SLACK. Such a late event follows the previous one with no idle cycle, so ``out_tvalid`` then stays high across the boundary. A drop sets the sticky OUTPUT_DROP bit, adds one to DROP_COUNT, and adds one to the drops field of the next emitted header. SLACK comes from the event's configuration bank. The block holds up to four events waiting for the output, which covers every sink behaviour at SLACK of 63 or less.
+An event is committed once its header is presented, and a committed event is always completed unless the block is reset. When the previous event still holds the link at S, the event is presented in the first cycle after the previous event's last word is accepted, provided that cycle is at most S + SLACK. Otherwise it is dropped whole. The drop is taken at the clock edge that ends cycle S + SLACK - 1 when the previous event still holds the link after that edge, since the event can then no longer be presented by S + SLACK. Such a late event follows the previous one with no idle cycle, so ``out_tvalid`` then stays high across the boundary. A drop sets the sticky OUTPUT_DROP bit, adds one to DROP_COUNT, and adds one to the drops field of the next emitted header. SLACK comes from the event's configuration bank. The block holds up to four events waiting for the output, which covers every sink behaviour at SLACK of 63 or less.
 
 Events reach the output in close order and are resolved in that order, so only the oldest waiting event can be presented or dropped. When the banks of neighbouring events have different SLACK, a later event whose deadline passes while an earlier one still waits is dropped once the earlier one is resolved, and its drop counts in the next header after it in event order. It is dropped at the edge that ends the cycle in which the earlier one is presented, or at the edge after the one that drops it. One event is dropped per edge, and an edge that accepts the last word of an event drops none, so such a drop moves to the next edge.
 
@@ -496,6 +496,12 @@ DISCARD_COUNT C + 3           C of the discarded close
 Reset
 =====
 
-``rst_n`` asserts asynchronously and is released through a two-stage synchronizer. When ``rst_n`` is first sampled high at edge R, the logic works from edge R + 2. Input words sampled at edges up to R + 1 are ignored. No APB access is sampled before the cycle that ends at edge R + 2, and none completes before edge R + 3. A reset empties the pipeline, loses every event in flight and returns every register to its reset value. Table contents are kept.
+Both edges of ``rst_n`` pass a two-stage synchronizer, so the logic enters and leaves reset only at rising edges of ``clk``, and ``clk`` must run while ``rst_n`` is low. Edge k below is the rising edge that ends cycle k. A reset is certain when ``rst_n`` is low at two or more rising edges.
 
-While the logic is in reset ``out_tvalid`` is low, ``apb_pready`` is low and input words are ignored. An APB access that is under way when the reset is released completes normally afterwards. After release each link discards words until its next header word, and the enable bit is clear.
+When ``rst_n`` is first sampled low at edge A, the logic works normally through edge A + 1 and enters reset with that edge, as if every register were loaded with its reset value there. The outputs behave normally through cycle A + 1 and show the reset state given below from cycle A + 2. Input words sampled at edges up to A + 1 are taken as usual, and those of events in flight are lost with them. An APB access that completes with edge A + 1 or earlier completes normally, and a register that it wrote returns to its reset value with edge A + 1. An access that has not completed by then sees ``apb_pready`` low from cycle A + 2. At power-on the outputs are unknown until edge A + 1 and show the reset state from cycle A + 2.
+
+When ``rst_n`` is first sampled high at edge R, the logic works from edge R + 2. Input words sampled at edges from A + 2 to R + 1 are ignored. No APB access is sampled in cycles A + 2 to R + 1, and none completes after edge A + 1 and before edge R + 3. A reset empties the pipeline, loses every event in flight and returns every register to its reset value. Table contents are kept.
+
+While the logic is in reset, from cycle A + 2 to cycle R + 1, ``out_tvalid`` is low, ``apb_pready`` is low and input words are ignored. An APB access that is under way when the reset is released completes normally afterwards. After release each link discards words until its next header word, and the enable bit is clear.
+
+Every output port changes only just after a rising edge of ``clk``, also at a reset, and its timing is checked at that edge. The layout sign-off times the path from the synchronizer through the clear of an output flop to the port like any other output path. A neighbouring block on the same clock that keeps running while this block alone is reset therefore takes each word whole or not at all, and sees one value of each handshake signal at every edge. A jet engine fed by the output link keeps a frame that the reset cut open, and the next header after release ends that frame as a lost ``tlast`` and raises FRAMING in the jet engine.

@@ -9,9 +9,9 @@ Overview
 
 The jet and missing-energy engine takes the output frames of REGIONS correlators, one a detector region, on REGIONS region links. Of every region it keeps up to KEPT candidates, converts their coordinates to global ones, builds up to 10 seeded-cone jets over the whole detector, and computes the missing transverse momentum of the kept candidates (MET), their scalar pT sum, the scalar sum of jet pT (HT) and the missing transverse momentum of the jets (MHT). Each event's result leaves on one output link as a frame of 3 to 13 words.
 
-A new event can start every 63 cycles. The last word of every event's result frame leaves exactly L = 196 cycles after the last input word of that event, whatever the occupancy, configuration or errors. The output link has no ``tready``. The region links have a ``tready``, which is high whenever the block is out of reset, so the correlator's output drop rule never fires on this sink.
+A new event can start every 63 cycles. The last word of every event's result frame leaves exactly L = 196 cycles after the last input word of that event, whatever the occupancy, configuration or errors. The output link has no ``tready``. The region links have a ``tready``, which is high whenever the block is out of reset, so the correlator's output drop rule can act on this sink only through a reset of this block (section 13).
 
-The block runs on one clock (``clk``, 425 MHz) and one asynchronous active-low reset (``rst_n``). The APB port is synchronous to ``clk``. There is one clock domain and one reset domain. The top level is ``fu_jet_top``. It builds and runs without the correlator and the vertex finder.
+The block runs on one clock (``clk``, 425 MHz) and one active-low reset (``rst_n``), which may change at any time and is synchronized inside (section 13). The APB port is synchronous to ``clk``. There is one clock domain and one reset domain. The top level is ``fu_jet_top``. It builds and runs without the correlator and the vertex finder.
 
 This document specifies everything that can be seen at the ports of ``fu_jet_top``. A bit-exact model can be written from it alone. Cycle numbers count clock cycles, and "the edge ending cycle X" is the rising edge of ``clk`` at the end of cycle X. A register changed by that edge shows its new value from cycle X + 1. Division and shifts of signed values round toward minus infinity (floor) unless a rule says otherwise.
 
@@ -24,7 +24,7 @@ The ports of ``fu_jet_top`` are listed below. Region r of a packed bus occupies 
 Port               Direction Width             Description
 ================== ========= ================= ==================================================
 clk                in        1                 Clock, 425 MHz
-rst_n              in        1                 Asynchronous reset, active low
+rst_n              in        1                 Reset, active low, may change at any time, synchronized inside
 region_tdata       in        64 x REGIONS      Region link words
 region_tvalid      in        REGIONS           Region link word valid
 region_tlast       in        REGIONS           Last word of a region frame
@@ -54,7 +54,7 @@ REGIONS       18      Region links, 2 to 24
 KEPT          8       Candidates kept per region and event, 1 to 8
 ============= ======= =============================================================
 
-The number of jets (10), the examination limit (SEED_EXAMINE, 48) and the frame capacity (32 candidate words) are fixed. A word is taken on a region link in every cycle in which ``region_tvalid`` and ``region_tready`` are both high. ``region_tready`` is driven by the reset synchronizer, so it is the same on every link.
+The number of jets (10), the examination limit (SEED_EXAMINE, 48) and the frame capacity (32 candidate words) are fixed. A word is taken on a region link in every cycle in which ``region_tvalid`` and ``region_tready`` are both high. ``region_tready`` is the output of the reset synchronizer's second flop, so it is the same on every link and changes only just after a rising edge of ``clk``.
 
 Region links
 ============
@@ -454,6 +454,12 @@ When two requests meet on one resource or in one cycle, the outcome is as follow
 Reset
 =====
 
-``rst_n`` asserts asynchronously and is released through a two-stage synchronizer. When ``rst_n`` is first sampled high at edge R, the logic works from edge R + 2. ``region_tready`` is low while the logic is in reset and high from cycle R + 2 on, the cycle that ends with edge R + 2, so no region word is taken before that cycle. No APB access completes before the edge ending cycle R + 3. A reset empties the pipeline, loses every event in flight and returns every register to its reset value. The store RAMs are not cleared, and nothing of their contents can reach the output after reset, because every accepted close clears the kept counts of its new fill bank and every header clears its region's count.
+Both edges of ``rst_n`` pass a two-stage synchronizer, so the logic enters and leaves reset only at rising edges of ``clk``, and ``clk`` must run while ``rst_n`` is low. Edge k is the edge ending cycle k. A reset is certain when ``rst_n`` is low at two or more rising edges.
 
-While the logic is in reset ``jet_tvalid`` is low, ``apb_pready`` is low and ``region_tready`` is low. An APB access that is under way when the reset is released completes normally afterwards. Its read data are those of cycle R + 2, the first cycle out of reset, and ``apb_pready`` is high in cycle R + 3, so the access completes with the edge ending R + 3. After release each link discards words until its next header word, and ENABLE is clear.
+When ``rst_n`` is first sampled low at edge A, the logic works normally through edge A + 1 and enters reset with that edge, as if every register were loaded with its reset value there. The outputs behave normally through cycle A + 1 and show the reset state given below from cycle A + 2. ``region_tready`` is high through cycle A + 1 and low from cycle A + 2, so a region word presented in cycle A + 1 is transferred with the edge ending A + 1. Region words taken up to that edge are handled as usual, and those of events in flight are lost with them. An APB access that completes with the edge ending A + 1 or earlier completes normally, and a register that it wrote returns to its reset value with the edge ending A + 1. An access that has not completed by then sees ``apb_pready`` low from cycle A + 2. At power-on the outputs are unknown until edge A + 1 and show the reset state from cycle A + 2.
+
+When ``rst_n`` is first sampled high at edge R, the logic works from edge R + 2. ``region_tready`` is high again from cycle R + 2, the cycle that ends with edge R + 2, so no region word is taken while the logic behind the port is in reset. No APB access completes after the edge ending A + 1 and before the edge ending R + 3. A reset empties the pipeline, loses every event in flight and returns every register to its reset value. The store RAMs are not cleared, and nothing of their contents can reach the output after reset, because every accepted close clears the kept counts of its new fill bank and every header clears its region's count.
+
+While the logic is in reset, from cycle A + 2 to cycle R + 1, ``jet_tvalid`` is low, ``apb_pready`` is low and ``region_tready`` is low. An APB access that is under way when the reset is released completes normally afterwards. Its read data are those of cycle R + 2, the first cycle out of reset, and ``apb_pready`` is high in cycle R + 3, so the access completes with the edge ending R + 3. After release each link discards words until its next header word, and ENABLE is clear.
+
+Every output port changes only just after a rising edge of ``clk``, also at a reset, and its timing is checked at that edge. The layout sign-off times the path from the synchronizer through the clear of an output flop to the port like any other output path. A neighbouring block on the same clock that keeps running while this block alone is reset therefore takes each word whole or not at all, and sees one value of each handshake signal at every edge. A correlator that feeds a region link sees its ``out_tready`` fall just after the edge ending A + 1. The word transferred at that edge is retired once, and the correlator holds the words after it under its drop rule until ``region_tready`` rises in cycle R + 2.

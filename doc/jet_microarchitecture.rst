@@ -22,6 +22,8 @@ fu_jet_csr      APB registers, staging and active configuration, commit, status,
 fu_jet_cone     The shared cone test, instantiated by fu_jet_seed and fu_jet_cluster
 =============== ============================================================================
 
+``rst_n`` reaches only the shared reset synchronizer ``fu_reset_sync``, which synchronizes both of its edges with two flops that have no reset. ``syn/fu_constraints.sdc`` makes ``rst_n`` a false path into the first flop. Every other flop with a reset is cleared asynchronously by the synchronizer's output ``rst_n_sync``, which changes only just after a clock edge. ``region_tready`` is that output on every link.
+
 Schedule
 ========
 
@@ -104,7 +106,7 @@ Spacing discard       C + 4  ``in_discard`` of a close that was not accepted
 Input registers
 ---------------
 
-The range test (reserved bits 62:53, type above 4, eta or phi equal to 10'h200) is formed from the port word ahead of the input register, so each link stores one range flag in place of the reserved bits. The register keeps bits 35:0 of the word and its type. Header words use the same bits for the event ID, the count field and the correlator flags. Only the valid bits of the input register are reset, so words sampled while ``rst_n`` is low are never framed.
+The range test (reserved bits 62:53, type above 4, eta or phi equal to 10'h200) is formed from the port word ahead of the input register, so each link stores one range flag in place of the reserved bits. The register keeps bits 35:0 of the word and its type. Header words use the same bits for the event ID, the count field and the correlator flags. Only the valid bits of the input register are reset, so words sampled while the logic is in reset are never framed.
 
 Frame trackers
 --------------

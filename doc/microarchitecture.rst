@@ -26,6 +26,8 @@ fu_csr    APB registers, the two configuration banks and their tables
 
 Every event carries a descriptor from fu_in to fu_out. Its layout is in ``rtl/include/fu_descriptor.vh``. It holds the event ID, mode, configuration bank, two slot counters that select the banks of per-event stores, the vertex positions and valid bits, the object counts after mode masking, and the error flags collected so far. Each unit reads configuration from the bank that its event's descriptor names.
 
+``rst_n`` reaches only the reset synchronizer ``fu_reset_sync``, whose two flops have no reset and sample it at every rising edge of ``clk``, so both edges of the reset are synchronized. Every other flop with a reset is cleared asynchronously by the synchronizer's output ``rst_n_sync``, which changes only just after a clock edge, so every output port also changes only after an edge at a reset. ``syn/fu_constraints.sdc`` makes ``rst_n`` a false path on every block top, because it ends only on the D input of the synchronizer's first flop, which may go metastable by design.
+
 Schedule
 ========
 

@@ -11,7 +11,7 @@ The vertex finder takes the tracks of the whole detector on 18 track links, fill
 
 A new event can start every 63 cycles. The last word of every event's vertex frame leaves exactly L = 84 cycles after the last input word of that event, whatever the occupancy, configuration or errors. The output links have no ``tready``.
 
-The block runs on one clock (``clk``, 425 MHz) and one asynchronous active-low reset (``rst_n``). The APB port is synchronous to ``clk``. There is one clock domain and one reset domain. The top level is ``fu_vtx_top``. It builds and runs without the correlator.
+The block runs on one clock (``clk``, 425 MHz) and one active-low reset (``rst_n``), which may change at any time and is synchronized inside (section 11). The APB port is synchronous to ``clk``. There is one clock domain and one reset domain. The top level is ``fu_vtx_top``. It builds and runs without the correlator.
 
 This document specifies everything that can be seen at the ports of ``fu_vtx_top``. A bit-exact model can be written from it alone. Cycle numbers count clock cycles, and "the edge ending cycle X" is the rising edge of ``clk`` at the end of cycle X. A register changed by that edge shows its new value from cycle X + 1.
 
@@ -24,7 +24,7 @@ The ports of ``fu_vtx_top`` are listed below. Link j of a packed bus occupies bi
 Port               Direction Width             Description
 ================== ========= ================= ==================================================
 clk                in        1                 Clock, 425 MHz
-rst_n              in        1                 Asynchronous reset, active low
+rst_n              in        1                 Reset, active low, may change at any time, synchronized inside
 track_tdata        in        64 x TRACK_LINKS  Track link words
 track_tvalid       in        TRACK_LINKS       Track link word valid
 track_tlast        in        TRACK_LINKS       Last word of a track frame
@@ -362,6 +362,12 @@ When two requests meet on one resource or in one cycle, the outcome is as follow
 Reset
 =====
 
-``rst_n`` asserts asynchronously and is released through a two-stage synchronizer. When ``rst_n`` is first sampled high at edge R, the logic works from edge R + 2. Input words sampled at edges up to R + 1 are ignored, and no APB access completes before the edge ending cycle R + 3. A reset empties the pipeline, loses every event in flight and returns every register to its reset value. The histogram RAMs are not cleared, and nothing of their contents can reach the output after reset.
+Both edges of ``rst_n`` pass a two-stage synchronizer, so the logic enters and leaves reset only at rising edges of ``clk``, and ``clk`` must run while ``rst_n`` is low. Edge k is the edge ending cycle k. A reset is certain when ``rst_n`` is low at two or more rising edges.
 
-While the logic is in reset ``vertex_tvalid`` is low, ``apb_pready`` is low and input words are ignored. An APB access that is under way when the reset is released completes normally afterwards. Its read data are those of cycle R + 2, the first cycle out of reset, and ``apb_pready`` is high in cycle R + 3, so the access completes with the edge ending R + 3. After release each link discards words until its next header word, and ENABLE is clear.
+When ``rst_n`` is first sampled low at edge A, the logic works normally through edge A + 1 and enters reset with that edge, as if every register were loaded with its reset value there. The outputs behave normally through cycle A + 1 and show the reset state given below from cycle A + 2. Input words sampled at edges up to A + 1 are taken as usual, and those of events in flight are lost with them. An APB access that completes with the edge ending A + 1 or earlier completes normally, and a register that it wrote returns to its reset value with the edge ending A + 1. An access that has not completed by then sees ``apb_pready`` low from cycle A + 2. At power-on the outputs are unknown until edge A + 1 and show the reset state from cycle A + 2.
+
+When ``rst_n`` is first sampled high at edge R, the logic works from edge R + 2. Input words sampled at edges from A + 2 to R + 1 are ignored, and no APB access completes after the edge ending A + 1 and before the edge ending R + 3. A reset empties the pipeline, loses every event in flight and returns every register to its reset value. The histogram RAMs are not cleared, and nothing of their contents can reach the output after reset.
+
+While the logic is in reset, from cycle A + 2 to cycle R + 1, ``vertex_tvalid`` is low, ``apb_pready`` is low and input words are ignored. An APB access that is under way when the reset is released completes normally afterwards. Its read data are those of cycle R + 2, the first cycle out of reset, and ``apb_pready`` is high in cycle R + 3, so the access completes with the edge ending R + 3. After release each link discards words until its next header word, and ENABLE is clear.
+
+Every output port changes only just after a rising edge of ``clk``, also at a reset, and its timing is checked at that edge. The layout sign-off times the path from the synchronizer through the clear of an output flop to the port like any other output path. A neighbouring block on the same clock that keeps running while this block alone is reset therefore takes each word whole or not at all, and sees one value of each handshake signal at every edge. A vertex frame whose header leaves in cycle A + 1 is cut by the reset. Every correlator on the output links then keeps that frame open on its vertex link, and the next header after release ends it as a lost ``tlast`` and raises FRAMING in that correlator.

@@ -21,6 +21,8 @@ fu_vtx_out      Header and vertex word on every output link at C + L - 1 and C +
 fu_vtx_csr      APB registers, staging and active configuration, commit, status, counters and interrupt
 =============== ============================================================================
 
+``rst_n`` reaches only the shared reset synchronizer ``fu_reset_sync``, which synchronizes both of its edges with two flops that have no reset. ``syn/fu_constraints.sdc`` makes ``rst_n`` a false path into the first flop. Every other flop with a reset is cleared asynchronously by the synchronizer's output ``rst_n_sync``, which changes only just after a clock edge.
+
 Schedule
 ========
 
@@ -80,7 +82,7 @@ P2    t + 2     Error pulses, accept or spacing discard decided for a take in th
 P3    t + 3     ``in_hist_*`` with the word and lane of the bin
 ===== ========= =====================================================================================
 
-The range test (reserved bits 62:50, and eta, phi or z0 equal to 10'h200) and the bin b = (z0 + 512) >> 2 are formed from the port word ahead of the input register, so each link stores one range flag and eight bin bits in place of 43 field bits. The bin is the sign-inverted top eight bits of z0 and needs no adder. Header words share the pT bits of the register for their event ID. Only the valid bits of the input register are reset, so words sampled while ``rst_n`` is low are never framed.
+The range test (reserved bits 62:50, and eta, phi or z0 equal to 10'h200) and the bin b = (z0 + 512) >> 2 are formed from the port word ahead of the input register, so each link stores one range flag and eight bin bits in place of 43 field bits. The bin is the sign-inverted top eight bits of z0 and needs no adder. Header words share the pT bits of the register for their event ID. Only the valid bits of the input register are reset, so words sampled while the logic is in reset are never framed.
 
 Each link has a frame tracker (``fu_vtx_in_frame``) with an open and a pending bit, the event ID, a kept-word count of six bits and the CAPACITY and RANGE flags of its frame. The event ID register has no reset, because it is read only while its frame is open or pending, and the header that opens the frame loads it. A close, an older-ID discard or a flush takes the pending frame with the same edge that frames the P1 word of the link. The P1 word therefore sees the link without a frame, so a header framed in C + 2 opens a new frame and is no replacement. ``csr_enable_set`` flushes every tracker and the P1 word of its cycle raises nothing.
 
