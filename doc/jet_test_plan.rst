@@ -367,80 +367,80 @@ The table below gives each point with the test of ``dv/jet/tests.list`` whose st
 ========================= ======= =================================== ======================== ===== =====
 Cover point               Unit    Description                         Test                     Hits  Tests
 ========================= ======= =================================== ======================== ===== =====
-c_accept_back_to_back     in      Accepts 63 cycles apart             jet_back_to_back_mixed   931   47
-c_close_discarded         in      Close discarded for spacing         jet_error_discard        20    7
+c_accept_back_to_back     in      Accepts 63 cycles apart             jet_back_to_back_mixed   936   48
+c_close_discarded         in      Close discarded for spacing         jet_error_discard        21    7
 c_close_enable_cleared    in      Close taken, ENABLE already clear   jet_enable_edges         5     2
 c_close_disabled_link     in      Disabled link's frame taken         jet_review_j1            65    5
-c_older_discard           in      Older pending frame discarded       jet_older_id             122   10
+c_older_discard           in      Older pending frame discarded       jet_older_id             109   9
 c_older_discard_tree      in      Older discard, tree order decides   jet_older_id_tree        8     1
-c_enable_older            in      Older discard due at ENABLE edge    jet_enable_set_edge      2     1
-c_enable_header           in      Header in the ENABLE edge cycle     jet_enable_set_edge      2     1
+c_enable_older            in      Older discard due at ENABLE edge    jet_enable_set_edge      4     2
+c_enable_header           in      Header in the ENABLE edge cycle     jet_enable_set_edge      8     2
 c_miscount                in      Count field mismatch at tlast       jet_error_count          36    6
 c_framing_at_start        in      Framing discard in the start cycle  jet_framing_at_accept    3     1
-c_pulse_capacity          in      CAPACITY pulse                      jet_error_capacity       102   7
-c_pulse_range             in      RANGE pulse                         jet_error_range_reserved 161   13
-c_pulse_framing           in      FRAMING pulse                       jet_error_replaced       348   16
-c_pulse_order             in      ORDER pulse                         jet_error_order          46    7
-c_pulse_region_flag       in      REGION_FLAG pulse                   jet_review_j4            516   9
-c_pulse_discard           in      DISCARD pulse                       jet_error_discard        20    7
-c_keep_limit              keep    Candidate past the KEPT limit       jet_kept_rule            25337 33
-c_keep_type_masked        keep    Candidate type not in TYPE_MASK     jet_kept_rule            4568  9
-c_keep_below_pt_min       keep    Candidate below CANDIDATE_PT_MIN    jet_kept_rule            6740  8
-c_keep_phi_turned         keep    Global phi wrapped by a turn        jet_phi_wrap             3274  29
+c_pulse_capacity          in      CAPACITY pulse                      jet_error_capacity       103   7
+c_pulse_range             in      RANGE pulse                         jet_error_range_reserved 165   14
+c_pulse_framing           in      FRAMING pulse                       jet_error_replaced       338   17
+c_pulse_order             in      ORDER pulse                         jet_error_order          45    8
+c_pulse_region_flag       in      REGION_FLAG pulse                   jet_review_j4            461   8
+c_pulse_discard           in      DISCARD pulse                       jet_error_discard        21    7
+c_keep_limit              keep    Candidate past the KEPT limit       jet_kept_rule            25676 34
+c_keep_type_masked        keep    Candidate type not in TYPE_MASK     jet_kept_rule            4762  9
+c_keep_below_pt_min       keep    Candidate below CANDIDATE_PT_MIN    jet_kept_rule            6543  8
+c_keep_phi_turned         keep    Global phi wrapped by a turn        jet_phi_wrap             5057  31
 c_keep_carry              keep    Spanning frame carried at start     jet_store_carry          8     2
 c_store_carry             store   Spanning frame carried by a store   jet_store_carry          8     2
 c_store_carry_write       store   Carry with a write in its cycle     jet_store_carry          2     2
-c_seed_in_flight_one      seed    Seed made last cycle covers next    jet_in_flight_seed       792   43
-c_seed_in_flight_two      seed    Seed made two cycles back covers    jet_in_flight_seed       689   44
-c_seed_ten                seed    Ten seeds made                      jet_seed_eleventh        547   43
-c_seed_refused_full       seed    Free candidate refused, ten seeds   jet_seed_eleventh        8190  42
+c_seed_in_flight_one      seed    Seed made last cycle covers next    jet_in_flight_seed       847   44
+c_seed_in_flight_two      seed    Seed made two cycles back covers    jet_in_flight_seed       727   45
+c_seed_ten                seed    Ten seeds made                      jet_seed_eleventh        541   44
+c_seed_refused_full       seed    Free candidate refused, ten seeds   jet_seed_eleventh        7577  43
 c_seed_limit              seed    SEED_LIMIT reached                  jet_seed_limit           12    4
-c_seed_stop_below         seed    Examination stops below SEED_PT_MIN jet_seed_limit           676   46
-c_seed_none               seed    Event without a seed                jet_empty_events         79    18
-c_node_tie                node    Merge node tie, left taken          jet_equal_pt             11015 48
+c_seed_stop_below         seed    Examination stops below SEED_PT_MIN jet_seed_limit           716   47
+c_seed_none               seed    Event without a seed                jet_empty_events         80    19
+c_node_tie                node    Merge node tie, left taken          jet_equal_pt             11556 49
 c_cone_edge_inside        lane    dR^2 = CONE_R2 - 1, inside          jet_cone_edge            85    2
 c_cone_edge_outside       lane    dR^2 = CONE_R2, outside             jet_cone_edge            183   1
-c_cone_phi_wrap           lane    Inside a cone across phi wrap       jet_phi_wrap             902   40
+c_cone_phi_wrap           lane    Inside a cone across phi wrap       jet_phi_wrap             1819  41
 c_jet_saturated           cluster Jet pT saturated                    jet_saturation           29    5
-c_scalar_saturated        cluster Scalar sum saturated                jet_saturation           70    9
+c_scalar_saturated        cluster Scalar sum saturated                jet_saturation           71    10
 c_met_clamped             cluster MET component clamped               jet_saturation           26    5
 c_mht_clamped             cluster MHT component clamped               jet_saturation           13    4
-c_mht_ten_jets            cluster MHT of ten jets through lane 0      jet_full_kept            114   22
-c_sort_tie                sums    Equal jet pT in the sort            jet_equal_pt             415   39
-c_ht_saturated            sums    HT saturated                        jet_saturation           48    9
+c_mht_ten_jets            cluster MHT of ten jets through lane 0      jet_full_kept            118   24
+c_sort_tie                sums    Equal jet pT in the sort            jet_equal_pt             411   39
+c_ht_saturated            sums    HT saturated                        jet_saturation           49    10
 c_met_magnitude_saturated sums    MET magnitude saturated             jet_saturation           38    7
 c_mht_magnitude_saturated sums    MHT magnitude saturated             jet_saturation           35    7
-c_cordic_quadrant_1       cordic  X >= 0, Y >= 0, not zero            jet_sums                 490   44
-c_cordic_quadrant_2       cordic  X < 0, Y >= 0                       jet_sums                 497   46
-c_cordic_quadrant_3       cordic  X < 0, Y < 0                        jet_sums                 476   45
-c_cordic_quadrant_4       cordic  X >= 0, Y < 0                       jet_sums                 573   47
-c_cordic_zero             cordic  Zero vector                         jet_empty_events         282   30
+c_cordic_quadrant_1       cordic  X >= 0, Y >= 0, not zero            jet_sums                 503   45
+c_cordic_quadrant_2       cordic  X < 0, Y >= 0                       jet_sums                 530   48
+c_cordic_quadrant_3       cordic  X < 0, Y < 0                        jet_sums                 521   47
+c_cordic_quadrant_4       cordic  X >= 0, Y < 0                       jet_sums                 570   47
+c_cordic_zero             cordic  Zero vector                         jet_empty_events         268   30
 c_cordic_angle_wrap       cordic  Angle 1,440 turned to 0             jet_angle_edges          6     1
-c_commit_accept           csr     Commit at an accept edge            jet_config_boundaries    170   21
-c_commit_idle             csr     Commit while idle                   jet_idle_commit          56    49
+c_commit_accept           csr     Commit at an accept edge            jet_config_boundaries    168   21
+c_commit_idle             csr     Commit while idle                   jet_idle_commit          60    51
 c_commit_absorbed         csr     COMMIT write absorbed at apply      jet_commit_absorbed      3     1
-c_commit_repeated         csr     Second COMMIT while pending         jet_commit_absorbed      3     2
-c_refused_pending         csr     Staging write refused, pending      jet_registers            12    2
+c_commit_repeated         csr     Second COMMIT while pending         jet_commit_absorbed      4     3
+c_refused_pending         csr     Staging write refused, pending      jet_registers            64    3
 c_refused_at_apply        csr     Staging write refused at apply      jet_commit_absorbed      1     1
-c_refused_cone_r2         csr     CONE_R2 value refused               jet_registers            5     1
-c_refused_phi_offset      csr     PHI_OFFSET value refused            jet_registers            3     1
-c_address_error           csr     Unmapped address                    jet_registers            92    1
-c_access_after_reset      csr     Access completes after reset        jet_apb_after_reset      16    2
+c_refused_cone_r2         csr     CONE_R2 value refused               jet_registers            37    2
+c_refused_phi_offset      csr     PHI_OFFSET value refused            jet_registers            126   2
+c_address_error           csr     Unmapped address                    jet_registers            174   2
+c_access_after_reset      csr     Access completes after reset        jet_apb_after_reset      24    3
 c_sticky_set_clear        csr     Sticky set and clear together       jet_sticky_irq           8     1
-c_irq                     csr     Interrupt raised                    jet_sticky_irq           53713 40
-c_four_events_in_flight   csr     Four events in flight               jet_back_to_back_mixed   2923  41
-c_reset_in_flight         csr     Reset with an event in flight       jet_reset_mid_traffic    9     1
-c_flag_capacity           out     Event flagged CAPACITY              jet_error_capacity       22    6
-c_flag_range              out     Event flagged RANGE                 jet_error_range_type     51    12
-c_flag_framing            out     Event flagged FRAMING               jet_error_count          84    16
-c_flag_discard            out     Event flagged DISCARD               jet_error_discard        20    7
-c_flag_order              out     Event flagged ORDER                 jet_error_order          22    6
-c_flag_region_flag        out     Event flagged REGION_FLAG           jet_review_j4            109   8
+c_irq                     csr     Interrupt raised                    jet_sticky_irq           53224 41
+c_four_events_in_flight   csr     Four events in flight               jet_back_to_back_mixed   2906  41
+c_reset_in_flight         csr     Reset with an event in flight       jet_reset_mid_traffic    15    2
+c_flag_capacity           out     Event flagged CAPACITY              jet_error_capacity       23    6
+c_flag_range              out     Event flagged RANGE                 jet_error_range_type     55    13
+c_flag_framing            out     Event flagged FRAMING               jet_error_count          83    16
+c_flag_discard            out     Event flagged DISCARD               jet_error_discard        21    7
+c_flag_order              out     Event flagged ORDER                 jet_error_order          21    7
+c_flag_region_flag        out     Event flagged REGION_FLAG           jet_review_j4            99    7
 c_flag_seed_limit         out     Event flagged SEED_LIMIT            jet_seed_limit           12    4
-c_flag_saturate           out     Event flagged SATURATE              jet_saturation           70    9
-c_flag_none               out     Event with every flag clear         jet_back_to_back_mixed   806   47
-c_frame_no_jet            out     Frame without a jet                 jet_empty_events         79    18
-c_frame_ten_jets          out     Frame of ten jets                   jet_full_kept            545   43
+c_flag_saturate           out     Event flagged SATURATE              jet_saturation           71    10
+c_flag_none               out     Event with every flag clear         jet_back_to_back_mixed   845   49
+c_frame_no_jet            out     Frame without a jet                 jet_empty_events         80    19
+c_frame_ten_jets          out     Frame of ten jets                   jet_full_kept            537   44
 ========================= ======= =================================== ======================== ===== =====
 
 Code coverage
@@ -474,7 +474,7 @@ Exclusions
 Figures
 -------
 
-The figures below were measured by ``make jet-coverage`` in the CI run of ``make check`` (``FU_COVERAGE_JOBS=3 bash dv/coverage/run_coverage.sh jet``), over the 51 tests of ``dv/jet/tests.list``, all passing. The exclusions remove 68 lines and 11 branch arms. One excluded line and one excluded arm were hit, the condition line of the proved arm of ``fu_jet_seed_node.v`` and the ``else`` arm that shares its branch point, so without any exclusion the same run covers 1,254 of 1,321 lines (94.93 %) and 529 of 539 branch arms (98.14 %).
+The figures below were measured by ``make jet-coverage`` (``dv/coverage/run_coverage.sh jet``) over the 52 tests of ``dv/jet/tests.list``, all passing. The exclusions remove 68 lines and 11 branch arms. The report lists the three annotated lines of the excluded arm of ``fu_jet_seed_node.v`` as hit, for review, and no other excluded line. The figures without any exclusion were not worked out for this run.
 
 .. list-table:: Code coverage of rtl/fu_jet_*.v
    :header-rows: 1

@@ -602,6 +602,7 @@ module fu_jet_csr_cover #(
   localparam [FLIGHT_WIDTH-1:0] FLIGHT_FOUR = 4;
 
   reg [1:0] since_reset;
+  reg       reset_seen;
   reg       flight_before;
 
   always @(posedge clk or negedge rst_n) begin
@@ -613,12 +614,14 @@ module fu_jet_csr_cover #(
   end
 
   // Sampled without reset, so the edge at which a reset is first seen still
-  // sees the count of the cycle before it. The power-on reset starts from the
-  // initial value, so it is never counted.
+  // sees the count of the cycle before it. Until an edge has seen the reset
+  // low the count is the simulator's initial value, so it is not taken.
+  initial reset_seen = 1'b0;
   initial flight_before = 1'b0;
 
   always @(posedge clk) begin
-    flight_before <= rst_n && (flight_count != '0);
+    reset_seen    <= reset_seen || !rst_n;
+    flight_before <= reset_seen && rst_n && (flight_count != '0);
   end
 
   // Commit at an accept edge
