@@ -477,12 +477,12 @@ Note that the table lookup in fu_puppi is evaluated for pairs that the cone or a
 Results
 -------
 
-The figures below were measured by ``make coverage`` (``dv/coverage/run_coverage.sh correlator``) in the CI run of ``make check``, over 64 tests of ``tests.list``, all passing. The list also holds reset_alone, which that run did not include. The exclusions remove 164 annotated lines and 84 branch arms.
+The figures below were measured by ``make coverage`` (``dv/coverage/run_coverage.sh correlator``) in the CI run of ``make check``, over the 65 tests of ``tests.list``, all passing. The exclusions remove 164 annotated lines and 84 branch arms.
 
 ============================== ========================= =========================
 Scope                          Lines                     Branch arms
 ============================== ========================= =========================
-RTL, with exclusions           100 % (1,840 of 1,840)    100 % (968 of 968)
+RTL, with exclusions           100 % (1,836 of 1,836)    100 % (966 of 966)
 Every file, with exclusions    100 %                     100 %
 ============================== ========================= =========================
 

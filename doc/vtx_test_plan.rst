@@ -302,12 +302,12 @@ The link checks show that each correlator took every vertex word whole as the ve
 Cover points
 ============
 
-The cover points are concurrent cover properties in ``dv/vtx/coverage/fu_vtx_cover.sv``. One cover module per unit is bound into that unit for the coverage build only, so the cover points see the unit's own signals. The description of each point is the comment line above its label. The hits and the number of tests that hit each point, given in the table below, were read from the merged coverage database of ``make vtx-coverage`` (``dv/coverage/run_coverage.sh vtx``) in the CI run of ``make check``, over 49 tests of ``dv/vtx/tests.list``. That run did not include ``vtx_reset_alone`` and used the reset synchronizer that cleared both stages at the falling edge of ``rst_n``. Coverage has not been measured on the present synchronizer, which samples both edges.
+The cover points are concurrent cover properties in ``dv/vtx/coverage/fu_vtx_cover.sv``. One cover module per unit is bound into that unit for the coverage build only, so the cover points see the unit's own signals. The description of each point is the comment line above its label. The hits and the number of tests that hit each point, given in the table below, were read from the merged coverage database of ``make vtx-coverage`` (``dv/coverage/run_coverage.sh vtx``) in the CI run of ``make check``, over the 50 tests of ``dv/vtx/tests.list``, all passing.
 
 ========================== ==== ==================================== ===== =====
 Cover point                Unit Description                          Hits  Tests
 ========================== ==== ==================================== ===== =====
-c_accept_back_to_back      in   Accepts 63 cycles apart              752   42
+c_accept_back_to_back      in   Accepts 63 cycles apart              762   43
 c_close_discarded          in   Close discarded for spacing          29    8
 c_close_enable_cleared     in   Close taken, ENABLE already clear    8     3
 c_pending_while_disabled   in   All pending, ENABLE clear            74    2
@@ -316,31 +316,31 @@ c_framing_older            in   Older pending frame discarded        52    6
 c_framing_older_several    in   Several older frames at once         46    4
 c_framing_at_close         in   Framing pulse in close cycle         13    5
 c_capacity                 in   Extra word past capacity             66    8
-c_range                    in   Out-of-range word                    147   11
+c_range                    in   Out-of-range word                    162   12
 c_enable_header            in   Header in the ENABLE edge cycle      2     1
 c_enable_object            in   Object in the ENABLE edge cycle      6     3
 c_enable_older             in   Older discard due after ENABLE       2     1
-c_hist_forward             hist Same word in consecutive cycles      35375 43
-c_hist_read_touched        hist Touched word read back               65112 44
+c_hist_forward             hist Same word in consecutive cycles      36173 44
+c_hist_read_touched        hist Touched word read back               67296 45
 c_hist_cancel              hist Header cancels a write               52    10
-c_hist_land_at_header      hist Header, closed event write lands     412   29
-c_hist_saturate            hist Partial bin saturates                10693 37
+c_hist_land_at_header      hist Header, closed event write lands     420   30
+c_hist_saturate            hist Partial bin saturates                10845 38
 c_hist_capped              hist Weight limited by PT_CAP             13666 7
-c_hist_weight_large        hist Weight of 4,096 or more              5256  35
-c_hist_last_word           hist Track in the last word               525   37
+c_hist_weight_large        hist Weight of 4,096 or more              5368  36
+c_hist_last_word           hist Track in the last word               530   38
 c_peak_none                peak No vertex                            21    7
 c_peak_one                 peak One vertex only                      85    17
-c_peak_two                 peak Two vertices                         923   47
+c_peak_two                 peak Two vertices                         938   48
 c_peak_tie                 peak Equal sums of both vertices          35    11
 c_peak_first_position      peak Vertex at position zero              35    14
 c_peak_last_position       peak Vertex at the last position          39    12
 c_window_1                 peak Window 1                             156   14
-c_window_2                 peak Window 2                             140   12
-c_window_3                 peak Window 3                             577   30
+c_window_2                 peak Window 2                             142   13
+c_window_3                 peak Window 3                             590   31
 c_window_4                 peak Window 4                             156   10
 c_minimum_zero             peak VERTEX_MIN_SUM of zero               81    5
 c_commit_accept            csr  Commit at an accept edge             119   9
-c_commit_idle              csr  Commit while idle                    39    32
+c_commit_idle              csr  Commit while idle                    40    33
 c_commit_absorbed_accept   csr  COMMIT write absorbed at accept      1     1
 c_commit_absorbed_idle     csr  COMMIT write absorbed while idle     2     1
 c_commit_request_at_accept csr  COMMIT write at accept, none pending 2     1
@@ -349,16 +349,16 @@ c_refused_pending          csr  Staging write refused, pending       18    3
 c_refused_at_apply         csr  Staging write refused at apply       1     1
 c_refused_window           csr  WINDOW value refused                 17    2
 c_address_error            csr  Unmapped address                     53    2
-c_access_after_reset       csr  Access completes after reset         12    2
+c_access_after_reset       csr  Access completes after reset         16    3
 c_sticky_set_clear         csr  Sticky set and clear together        3     2
-c_irq                      csr  Interrupt raised                     52581 42
-c_two_events_in_flight     csr  Two events in flight                 14300 45
-c_reset_in_flight          csr  Reset with an event in flight        5     1
+c_irq                      csr  Interrupt raised                     53817 43
+c_two_events_in_flight     csr  Two events in flight                 14462 46
+c_reset_in_flight          csr  Reset with an event in flight        14    2
 c_flag_capacity            out  Event flagged CAPACITY               22    7
-c_flag_range               out  Event flagged RANGE                  52    10
+c_flag_range               out  Event flagged RANGE                  61    11
 c_flag_framing             out  Event flagged FRAMING                87    15
 c_flag_discard             out  Event flagged DISCARD                28    8
-c_flag_saturate            out  Event flagged HIST_SATURATE          454   37
+c_flag_saturate            out  Event flagged HIST_SATURATE          468   38
 c_flag_none                out  Event with every flag clear          486   29
 ========================== ==== ==================================== ===== =====
 
@@ -386,7 +386,7 @@ The constant function of ``rtl/include/fu_vtx_phase.vh``, which fu_vtx_merge, fu
    * - The constant functions ``vector_count`` and ``level_count`` of ``fu_vtx_merge_tree.v`` and ``sign_constant`` of ``fu_vtx_centroid.v``
      - Each is called only in localparams, so it runs at elaboration and never in simulation
 
-The figures below were measured by ``make vtx-coverage JOBS=2`` (``dv/coverage/run_coverage.sh vtx``) over the same 49 tests, all passing, with the same synchronizer as the cover point counts above. The exclusions remove 33 lines and 15 branch arms, and none of them was hit, so without any exclusion the same run covers 876 of 909 lines (96.37 %) and 448 of 463 branch arms (96.76 %), and the uncovered lines and arms are exactly the excluded ones.
+The figures below were measured by ``make vtx-coverage`` (``dv/coverage/run_coverage.sh vtx``) over the same 50 tests, in the same run. The exclusions remove 33 lines and 15 branch arms, and none of them was hit, so without any exclusion the same run covers 876 of 909 lines (96.37 %) and 448 of 463 branch arms (96.76 %), and the uncovered lines and arms are exactly the excluded ones.
 
 .. list-table:: Code coverage of rtl/fu_vtx_*.v
    :header-rows: 1

@@ -14,6 +14,8 @@ The vertex finder takes the tracks of the whole detector on 18 valid-only track 
 
 The jet and missing-energy engine takes the output frames of 18 correlators, one a detector region, on 18 AXI4-Stream links. It keeps the 8 highest-pT candidates of each region that pass its type and pT cuts, builds up to 10 seeded-cone jets over the whole detector in a single pass in global pT order, and computes MET, the scalar pT sum, HT and MHT with magnitudes and angles from a CORDIC. Each event's result leaves on one output link as a frame of 3 to 13 words. It accepts an event every 63 cycles and emits each one 196 cycles after its last input word. It shares only the RAM and reset wrappers with the other blocks.
 
+Each block has its own ``rst_n`` and can be reset alone while the blocks that it feeds or that feed it keep running. The reset synchronizer takes both edges of ``rst_n`` through two stages, so every output port of a block changes only just after a rising edge of ``clk``, at a reset as at any other time, and a neighbour on the same clock takes each word whole or not at all. Each datasheet's reset section says what a neighbour sees.
+
 ## Correlator block diagram
 
 ```
@@ -98,7 +100,7 @@ It runs ``make lint elab test coverage formal mutants`` for each of the three bl
 | Target | What it runs |
 |---|---|
 | lint | Verilator -Wall and slang on the correlator's full-size and reduced builds and on the vertex finder |
-| elab | Yosys read_slang on both tops, checks for latches, loops, undriven and multiply driven nets |
+| elab | Yosys read_slang on every top, checks for latches, loops, undriven and multiply driven nets, and the reset structure of ``syn/reset_check.tcl``: every asynchronous reset pin is driven straight from a flop without asynchronous reset (the synchronizer's second stage), ``rst_n`` drives only the D input of such a flop, and every reset value is a constant |
 | test | Both blocks' model self-tests, unit testbenches (the correlator's linker, PUPPI and sorter also at the reduced size), top-level suites (the correlator's at full and at reduced size), accuracy and throughput runs, and the vertex finder's two-mode test |
 | test-top | The correlator suite of dv/tests/tests.list against its bit-exact model, JOBS tests at a time |
 | test-reduced | The same suite at the reduced size of ``syn/reduced.mk``, against the model built for the same parameters, with each test that cannot apply skipped and named |
@@ -109,11 +111,11 @@ It runs ``make lint elab test coverage formal mutants`` for each of the three bl
 | mutants | The deliberate one-line RTL bugs of dv/mutants/mutants.tsv and dv/vtx/mutants/mutants.tsv, each run against its test |
 | vtx-test-top | The vertex finder suite of dv/vtx/tests.list against its bit-exact model |
 | vtx-test-unit | The fu_vtx_hist unit testbench with flop RAMs and with the macro models |
-| vtx-two-modes | Two output links in two modes feeding two correlators, each checked by its own model |
+| vtx-two-modes | Two output links in two modes feeding two correlators, each checked by its own model, and a second run in which the vertex finder alone is reset three times in mid-traffic while both correlators keep running |
 | vtx-accuracy | Vertex centroids of the RTL against the NumPy float model on pile-up samples |
 | vtx-throughput | 10,000 generated vertex finder events at one close every 63 cycles in one stream from one reset, every one compared with the model, latency measured |
 | synth, vtx-synth | Yosys synthesis for ASAP7 with RAM macros, and slow-corner timing with OpenSTA (not run in CI) |
-| pnr | The reduced fu_top of ``syn/reduced.mk`` through the layout flow whole, with routing, router DRC and two-corner slack checks (not run in CI) |
+| pnr | The reduced fu_top of ``syn/reduced.mk`` through the layout flow whole, with routing, router DRC and two-corner slack checks, the latter also over the paths to every output port with the flops' clear and preset arcs timed, so that the path from the reset synchronizer through a flop's clear to a port is checked (not run in CI) |
 | pnr-units | The correlator units one by one at full size through the layout flow with the same checks (not run in CI) |
 | vtx-pnr | The vertex finder's reduced build through the layout flow with the same checks (not run in CI) |
 | jet-lint, jet-elab | Verilator -Wall and slang on the jet engine at the full size and at the reduced size of ``syn/jet_reduced.mk``, and the Yosys structural checks at both sizes |
@@ -172,12 +174,12 @@ Correlator:
 | Events checked bit-exact at one close every 63 cycles | 10,000 of 10,000 | 10,000 | throughput |
 | Latency from last input word to last output word | 296 cycles on every event and mode | one value, at most 300 | throughput |
 | PUPPI weights within 2/256 of the NumPy float model | 100.0% of 5,987 emitted neutrals in 600 pile-up events, no miss | at least 99% of neutrals | accuracy |
-| Synthesized cells, flattened, macros excluded | 114,705 | under 120,000 | synth |
+| Synthesized cells, flattened, macros excluded | 114,051 | under 120,000 | synth |
 | Flip-flops, flattened | 12,836 | under 25,000 | synth |
-| Cells with unit boundaries kept | 120,924 (fu_puppi 54,908, fu_link 19,743, fu_sort 18,282, fu_in 9,006, fu_csr 8,845, fu_esum 6,130, fu_pv 2,077, fu_out 1,906) | not judged | synth |
+| Cells with unit boundaries kept | 120,921 (fu_puppi 54,908, fu_link 19,743, fu_sort 18,282, fu_in 9,006, fu_csr 8,845, fu_esum 6,130, fu_pv 2,077, fu_out 1,906) | not judged | synth |
 | Worst setup slack at 425 MHz, slow corner, before layout | +695.5 ps, from apb_paddr into a fu_csr flip-flop | 0 or more | synth |
 | RAM macros | 23 fakeregfile_128x64, 7 fakeregfile_64x64, 3 fakeregfile_32x46 | | synth |
-| Top-level tests at the reduced size, bit-exact with the model | 63 of 64 pass, puppi_saturate skipped with its reason | every test that applies | test-reduced |
+| Top-level tests at the reduced size, bit-exact with the model | 64 of 65 pass, puppi_saturate skipped with its reason | every test that applies | test-reduced |
 | Cells of the reduced fu_top in the layout flow's synthesis, macros excluded | 45,218, of which 7,898 flip-flops, and 29 macros | not judged | pnr |
 | Layout of the reduced fu_top, whole | not finished after two attempts: placement, clock tree and global routing done, detailed routing stopped at 12.2 GB by the out-of-memory killer in the first and at 19.4 GB, 80% into its first pass, in the second | every net routed, no violation | pnr |
 | Setup and hold slack of that layout after global routing, slow corner, estimated parasitics | setup +6.65 ps, from apb_paddr[6] into a fu_csr bank register, hold +22.57 ps | 0 or more | pnr |
@@ -185,7 +187,7 @@ Correlator:
 | Slack of those layouts at 425 MHz, slow (WC) and fast (BC) corners | fu_in setup +799.1 ps WC and +1,300.4 ps BC, hold +52.6 ps WC and +13.5 ps BC. fu_out setup +865.5 ps WC and +1,039.1 ps BC, hold +21.6 ps WC and +15.0 ps BC. fu_pv setup +1,133.6 ps WC and +1,400.0 ps BC, hold +11.2 ps WC and +1.9 ps BC. fu_esum setup +679.8 ps WC and +1,290.6 ps BC, hold +41.8 ps WC and +15.5 ps BC | 0 or more | pnr-units |
 | Sequential cell models of the gate run against the platform's models in Icarus | equal in all 1,919,847 known values of 40,000 samples, in the last run of ``make gate``, before this RTL | every value equal | gate |
 | Routed netlist of the reduced fu_top in one top-level test and through reset from X | not run, because ``make pnr`` has no routed netlist yet | one test passes, every control output known | gate |
-| Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 1,840 lines, 100.0% of 968 branch arms, all 81 cover points hit | 90% | coverage |
+| Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 1,836 lines, 100.0% of 966 branch arms, all 81 cover points hit | 90% | coverage |
 | Formal proofs and covers | 21 of 21 pass: 15 proofs unbounded or by induction, 2 bounded (depths 10 and 28), 4 cover runs | | formal |
 | Mutants | 28 killed, 1 proved equivalent by eqy (m22), 1 waived with its reason (m16), 0 not run | every mutant killed or proved equivalent, at most two waived | mutants |
 
@@ -197,13 +199,15 @@ Vertex finder:
 | Latency from last input word to last output word | 84 cycles on every event | one value, at most 100 | vtx-throughput |
 | Centroids within 1 z0 LSB of the NumPy float model | 100% of 640 vertices in 320 pile-up events, largest difference 0.507 LSB, no miss | at least 99% of vertices | vtx-accuracy |
 | Two output links in barrel and endcap mode feeding two correlators | 12 of 12 events in each correlator equal to its model, each header in its own mode, no flag | | vtx-two-modes |
-| Synthesized cells, flattened, macros excluded | 44,903 | under 45,000 | vtx-synth |
+| The vertex finder reset alone three times in mid-traffic while both correlators run | 12 of 12 events through each correlator equal to its model, every vertex word taken whole, no link change away from a rising edge, FRAMING after the one cut frame and on no other event | | vtx-two-modes |
+| Synthesized cells, flattened, macros excluded | 44,700 | under 45,000 | vtx-synth |
 | Flip-flops, flattened | 7,704 | under 10,000 | vtx-synth |
-| Cells with unit boundaries kept | 50,819 (18 x fu_vtx_hist 23,922, fu_vtx_in 9,966, fu_vtx_peak 6,902, fu_vtx_merge 4,445, fu_vtx_centroid 3,475, fu_vtx_csr 1,556, fu_vtx_out 548) | not judged | vtx-synth |
+| Cells with unit boundaries kept | 50,816 (18 x fu_vtx_hist 23,922, fu_vtx_in 9,966, fu_vtx_peak 6,902, fu_vtx_merge 4,445, fu_vtx_centroid 3,475, fu_vtx_csr 1,556, fu_vtx_out 548) | not judged | vtx-synth |
 | Worst setup slack at 425 MHz, slow corner, before layout | +393.5 ps | 0 or more | vtx-synth |
 | RAM macros | 36 fakeregfile_64x64 | | vtx-synth |
-| Layout of the reduced build (4 of 18 track links), 17,476 cells in the flow's synthesis, of which 3,072 flip-flops, and 8 macros | all 20,729 signal nets routed, 0 router DRC violations | every net routed, no violation | vtx-pnr |
-| Slack of that layout at 425 MHz, slow (WC) and fast (BC) corners | setup +636.75 ps WC and +1,487.60 ps BC, hold +50.61 ps WC and +10.56 ps BC | 0 or more | vtx-pnr |
+| Layout of the reduced build (4 of 18 track links), 17,692 cells in the flow's synthesis, of which 3,072 flip-flops, and 8 macros | all 21,435 signal nets routed, 0 router DRC violations | every net routed, no violation | vtx-pnr |
+| Slack of that layout at 425 MHz, slow (WC) and fast (BC) corners | setup +710.00 ps WC and +1,450.37 ps BC, hold +60.18 ps WC and +20.39 ps BC | 0 or more | vtx-pnr |
+| Slack of its paths to the output ports with clear and preset arcs timed, of which 212 pass a flop's clear from the reset synchronizer | setup +790.72 ps WC and +1,241.39 ps BC, hold +465.44 ps WC and +308.86 ps BC, the reset paths alone setup +790.72 ps WC and +1,241.39 ps BC, hold +791.30 ps WC and +474.44 ps BC | 0 or more | vtx-pnr |
 | Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 876 lines, 100.0% of 448 branch arms, all 53 cover points hit | 90% | vtx-coverage |
 | Formal proofs and covers | 5 of 5 pass: read-modify-write forwarding by induction, bank ownership unbounded at 2 and 5 links, 2 cover runs | | vtx-formal |
 | Mutants | 27 killed, 1 proved equivalent by SymbiYosys (v34), 2 waived with their reasons (v20, v33), 0 not run | every mutant killed or proved equivalent, at most two waived | vtx-mutants |
@@ -212,14 +216,14 @@ Jet and missing-energy engine:
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
-| Top-level tests, bit-exact with the model | 51 of 51 at the full size, 50 of 51 at the reduced size with jet_seed_limit skipped for its reason | every test that applies | jet-test-top, jet-test-reduced |
+| Top-level tests, bit-exact with the model | 52 of 52 at the full size, 51 of 52 at the reduced size with jet_seed_limit skipped for its reason | every test that applies | jet-test-top, jet-test-reduced |
 | Events checked bit-exact at one close every 63 cycles | 10,000 of 10,000 in one stream from one reset, mixed occupancy from empty to dense events | 10,000 | jet-throughput |
 | Latency from last input word to last output word | 196 cycles on every event | one value, at most 200 | jet-throughput |
 | Jets equal to the textbook iterative seeded cone on the same kept candidates | 100.0% of 2,800 events in six pile-up samples through the RTL, no miss. A denser stress sample outside the target has 34 misses in 300 events, each with SEED_LIMIT flagged | at least 99% of events | jet-accuracy |
 | MET and MHT within 1 GeV or 1%, angles within 1 degree at 10 GeV or more, against the NumPy float model | 100.0% of 2,800 events, no miss, largest differences 0.18 GeV and 0.29 degrees | at least 99% of events | jet-accuracy |
-| Synthesized cells, flattened, macros excluded | 84,061. Missed | under 65,000 | jet-synth |
+| Synthesized cells, flattened, macros excluded | 83,477. Missed | under 65,000 | jet-synth |
 | Flip-flops, flattened | 10,461 | under 14,000 | jet-synth |
-| Cells with unit boundaries kept, against the plan's budgets | 88,042: fu_jet_cluster 41,396 (27,000), fu_jet_in 15,940 (12,000), fu_jet_seed 12,882 (10,000), 18 x fu_jet_store 6,444 (1,000 with the top), fu_jet_sums 5,540 (6,000), fu_jet_csr 4,518 (4,500), fu_jet_out 1,299 (1,500) | not judged | jet-synth |
+| Cells with unit boundaries kept, against the plan's budgets | 88,039: fu_jet_cluster 41,396 (27,000), fu_jet_in 15,940 (12,000), fu_jet_seed 12,882 (10,000), 18 x fu_jet_store 6,444 (1,000 with the top), fu_jet_sums 5,540 (6,000), fu_jet_csr 4,518 (4,500), fu_jet_out 1,299 (1,500) | not judged | jet-synth |
 | Worst setup slack at 425 MHz, slow corner, before layout | +386.9 ps | 0 or more | jet-synth |
 | RAM macros | 36 fakeregfile_32x46 | | jet-synth |
 | Cells of the reduced build (REGIONS 6, KEPT 4) in the layout flow's synthesis, macros excluded | 42,441, of which 5,864 flip-flops, and 12 macros. Missed | under 35,000 | jet-pnr-synth |
@@ -228,7 +232,7 @@ Jet and missing-energy engine:
 | Formal proofs and covers | 18 of 18 pass: bank ownership and kept-count clear unbounded at 2 and 3 regions with the accept spacing they rest on, output framing, merge node order with and without its head register, seed tree refill and descriptor hold at 18 and 3 regions, staging and commit, 6 cover runs | | jet-formal |
 | Mutants | 33 killed (24 by bound assertions, 7 by the model check, 2 by the watchdog), 0 survived, 0 not run | every mutant killed or proved equivalent, at most two waived | jet-mutants |
 
-``make check`` took 1,955 s on 8 cores in the last run (``.ci/run`` on a clean clone of the RTL and tests of this README, nothing else running), within the 50 minutes it aims at. The mutant runs were the longest steps, 895 s for the vertex finder and 799 s for the jet engine, and ran at the same time as the correlator's. Each mutant's testbench build goes through ccache, which ``.ci/run`` installs, and each mutant's copy is deleted once its outcome is known. The proofs took 89 s of wall time for the correlator, 65 s for the vertex finder and 230 s for the jet engine.
+``make check`` took 1,365 s on 8 cores in the last run (``.ci/run`` on a clean clone of the RTL and tests of this README, nothing else running), within the 50 minutes it aims at. The mutant runs were the longest steps, 720 s for the vertex finder and 730 s for the jet engine, and ran at the same time as the correlator's. Each mutant's testbench build goes through ccache, which ``.ci/run`` installs, and each mutant's copy is deleted once its outcome is known. The proofs took 58 s of wall time for the correlator, 77 s for the vertex finder and 85 s for the jet engine.
 
 The correlator's full size is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here. Every unit scales with the top's parameters, and the build that is placed and routed is the reduced fu_top of ``syn/reduced.mk``, with TRACKS 8, HADRONIC 6, EM 4, MUONS 2, PAIR_UNITS 2, LINK_LANES 3 and CANDIDATES 8. The Makefile's lint and reduced suite, the layout configuration ``syn/orfs/config.mk`` and ``make gate`` all read that file. At that size an event meets a kept-neutral limit of 4 and 8 candidates, so both truncations occur, and the latency is 296 cycles as at the full size. ``make pnr`` lays it out whole from ``syn/orfs/config.mk`` and the SDC ``syn/fu_constraints.sdc``, which the vertex finder shares. Hold is repaired to a margin of 20 ps (HOLD_SLACK_MARGIN), because without it a routed fu_out once ended at -0.03 ps of hold slack at the slow corner. ``make pnr-units`` lays out single units at full size from the same files, with ``FU_PNR_UNIT`` naming the unit. The vertex finder is past 40,000 cells too, so ``syn/orfs/vtx_config.mk`` lays out a build with 4 of the 18 track links and every other size unchanged. The jet engine is past it as well, so ``syn/orfs/jet_config.mk`` takes the reduced build of ``syn/jet_reduced.mk``, 6 regions of 4 kept candidates with one cluster lane and every unit present, which the jet engine's reduced suite also reads.
 
@@ -254,8 +258,8 @@ Correlator:
 
 Vertex finder:
 
-* The cell target is met by 97 cells (44,903 against 45,000). Synthesis of unchanged units moves by a few hundred cells between runs when other units change, so a later edit of any unit can take the count over the target again.
-* The layout passes at the reduced size of 4 track links only, and the full size has no layout. It ran on the RTL of these results and took 4,634 s with 6 threads and 8.5 GB at most, 2,709 s of it in detailed routing, with the hold margin of 20 ps. The hold slack at the fast corner, +10.56 ps, is positive but below that margin, and why the repair left it there was not examined.
+* The cell target is met by 300 cells (44,700 against 45,000). Synthesis of unchanged units moves by a few hundred cells between runs when other units change, so a later edit of any unit can take the count over the target again.
+* The layout passes at the reduced size of 4 track links only, and the full size has no layout. It ran on the RTL of these results and took 2,525 s with 6 threads and 9.0 GB at most, 1,540 s of it in detailed routing, with the hold margin of 20 ps. The hold slack at the fast corner, +20.39 ps, is at that margin.
 * The throughput stream has no input errors, discarded events, second reset, register reads or ENABLE changes. Those run only in the shorter top-level tests. Its event drawing repeats the steps of the accuracy run's generator in array form, so a change of one must be made in the other.
 * The accuracy target is loose for this arithmetic. The largest difference from the float model is 0.507 LSB, so the 1 LSB target only catches gross faults, and exactness rests on the bit-exact checks of the suite, the accuracy run and the throughput run. The accuracy run fails when a sample's bit-exact check fails.
 * Line coverage counts only statements, and most of the RTL is continuous assignments, which Verilator does not count, so the 100% says less than it seems. Coverage excludes nine default arms of the generated reciprocal table and two constant functions of the merge tree, with their reasons in dv/vtx/coverage/exclusions.txt. The constant phase function of ``rtl/include/fu_vtx_phase.vh`` runs only at elaboration and is not counted, like every include file.
@@ -276,3 +280,13 @@ Jet and missing-energy engine:
 * CI runs the suite at the full size and at REGIONS 6, KEPT 4 only. Outside CI the whole suite passed, with the skips that each size names, at REGIONS 13 with KEPT 7 and KEPT 3, 2 with KEPT 4, 24 with KEPT 8, 9 with KEPT 3, 20 with KEPT 7, 5 with KEPT 1, 23 with KEPT 2, 7 with KEPT 4, 4 with KEPT 6 and 3 with KEPT 8. Three recipes were made to adapt to the size for this, and some of those runs came before the last of those changes. Every test's scenario was generated at all 184 legal sizes without an error. At four legal sizes (REGIONS 13 with KEPT 7, 19 with KEPT 5 or 7, 20 with KEPT 7) one region can be read by two cluster lanes in different cycles. The suite passes at two of them, but no test aims at that case.
 * jet_regs_header reads the LAST_EVENT flags field with bits 1, 4 and 7 set only, and its expected MET comes from a CORDIC in ``dv/jet/regs_header.c`` that meets only two entries of the cosine table. It reads STATUS only while no event is in flight.
 * fu_jet_sums stores about 1,100 bits of jet arrays and CORDIC datapath without reset, each written in every event before it is read.
+
+Reset of one block alone:
+
+* Only the vertex finder's layout times the path from the reset synchronizer through a flop's clear to an output port. The correlator's and the jet engine's layouts have not passed, so those paths are not timed for them yet, and the synthesis timing of every block leaves the paths through the synchronizer output to the layout.
+* The sign-off lines cover the paths that end at output ports. Paths through a clear or preset arc that end at a flop inside the block are not reported.
+* The structural check of ``make elab`` reads the elaborated RTL, not a synthesized or routed netlist, and does not check that the synchronizer has two stages. It reads the correlator at the full size only.
+* The port-edge monitors check the time step in which an output changes, not the order of changes within it. On the former synchronizer they failed every test with a reset in mid-traffic, but a test without one only when the synchronizer's random initial value was high, about half of them.
+* The models take a pulse that one edge samples low as a certain reset, as the simulated synchronizer does. The datasheets promise a reset only when two edges sample ``rst_n`` low, because the first stage may resolve either way.
+* No bench joins a correlator to the jet engine. The jet engine's ``region_tready`` at a reset is checked against the jet testbench's region drivers, whose hold mode acts like a correlator's output, and the correlator's side against its own testbench's sink.
+* In the correlator, the write enable of the configuration table RAMs is not gated by reset, so an APB table write held through a reset writes its table at every edge in reset. The access completes after release with the same address and data, so nothing differs at the ports, but the RAM is written while the logic is in reset.
