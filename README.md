@@ -232,7 +232,7 @@ Jet and missing-energy engine:
 | Formal proofs and covers | 18 of 18 pass: bank ownership and kept-count clear unbounded at 2 and 3 regions with the accept spacing they rest on, output framing, merge node order with and without its head register, seed tree refill and descriptor hold at 18 and 3 regions, staging and commit, 6 cover runs | | jet-formal |
 | Mutants | 33 killed (24 by bound assertions, 7 by the model check, 2 by the watchdog), 0 survived, 0 not run | every mutant killed or proved equivalent, at most two waived | jet-mutants |
 
-``make check`` took 1,365 s on 8 cores in the last run (``.ci/run`` on a clean clone of the RTL and tests of this README, nothing else running), within the 50 minutes it aims at. The mutant runs were the longest steps, 720 s for the vertex finder and 730 s for the jet engine, and ran at the same time as the correlator's. Each mutant's testbench build goes through ccache, which ``.ci/run`` installs, and each mutant's copy is deleted once its outcome is known. The proofs took 58 s of wall time for the correlator, 77 s for the vertex finder and 85 s for the jet engine.
+``make check`` took 1,297 s on 8 cores in the last run (``.ci/run`` on a clean clone of the RTL and tests of this README, nothing else running), within the 50 minutes it aims at. The mutant runs were the longest steps, 599 s for the vertex finder and 623 s for the jet engine, and ran at the same time as the correlator's. Each mutant's testbench build goes through ccache, which ``.ci/run`` installs, and each mutant's copy is deleted once its outcome is known. The proofs took 52 s of wall time for the correlator, 63 s for the vertex finder and 89 s for the jet engine.
 
 The correlator's full size is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here. Every unit scales with the top's parameters, and the build that is placed and routed is the reduced fu_top of ``syn/reduced.mk``, with TRACKS 8, HADRONIC 6, EM 4, MUONS 2, PAIR_UNITS 2, LINK_LANES 3 and CANDIDATES 8. The Makefile's lint and reduced suite, the layout configuration ``syn/orfs/config.mk`` and ``make gate`` all read that file. At that size an event meets a kept-neutral limit of 4 and 8 candidates, so both truncations occur, and the latency is 296 cycles as at the full size. ``make pnr`` lays it out whole from ``syn/orfs/config.mk`` and the SDC ``syn/fu_constraints.sdc``, which the vertex finder shares. Hold is repaired to a margin of 20 ps (HOLD_SLACK_MARGIN), because without it a routed fu_out once ended at -0.03 ps of hold slack at the slow corner. ``make pnr-units`` lays out single units at full size from the same files, with ``FU_PNR_UNIT`` naming the unit. The vertex finder is past 40,000 cells too, so ``syn/orfs/vtx_config.mk`` lays out a build with 4 of the 18 track links and every other size unchanged. The jet engine is past it as well, so ``syn/orfs/jet_config.mk`` takes the reduced build of ``syn/jet_reduced.mk``, 6 regions of 4 kept candidates with one cluster lane and every unit present, which the jet engine's reduced suite also reads.
 
