@@ -399,6 +399,17 @@ def recipe_idle_commit(s):
 # -----------------------------------------------------------------------------
 # Reset
 # -----------------------------------------------------------------------------
+def drop_frames_in_reset(s, cycle):
+    """Drops the expected frames of events whose result frame has not ended by cycle A + 1, A = cycle."""
+    kept_frames = []
+    for close, event_id in s.frames:
+        if close + LATENCY >= cycle + ASSERT_EDGES:
+            s.emitted -= 1
+        else:
+            kept_frames.append((close, event_id))
+    s.frames = kept_frames
+
+
 def reset_window(s, cycle, length, fall=HALF_CYCLE, rise=HALF_CYCLE):
     """A reset whose rst_n falls in cycle A = cycle. Region words from A + 2 on are removed, as are transfers around it.
 
@@ -413,13 +424,7 @@ def reset_window(s, cycle, length, fall=HALF_CYCLE, rise=HALF_CYCLE):
     # A transfer whose access cycle is A + 1 or later is left waiting in
     # reset, and would delay the ones planned after it
     s.apb = [entry for entry in s.apb if not cycle < entry[0] <= release + RELEASE_EDGES]
-    kept_frames = []
-    for close, event_id in s.frames:
-        if close + LATENCY >= cycle + ASSERT_EDGES:
-            s.emitted -= 1
-        else:
-            kept_frames.append((close, event_id))
-    s.frames = kept_frames
+    drop_frames_in_reset(s, cycle)
     return release
 
 
@@ -542,13 +547,7 @@ def recipe_reset_alone(s):
             for cycle in range(first + ASSERT_EDGES, release + RELEASE_EDGES):
                 s.expect_handshake(region, cycle, False)
             s.expect_handshake(region, release + RELEASE_EDGES, True)
-        kept_frames = []
-        for planned, event_id in s.frames:
-            if planned + LATENCY >= first + ASSERT_EDGES:
-                s.emitted -= 1
-            else:
-                kept_frames.append((planned, event_id))
-        s.frames = kept_frames
+        drop_frames_in_reset(s, first)
         # A transfer in its access phase as rst_n falls: sampled at edge A it
         # completes in A + 1, and one whose access cycle is later is held in
         # reset and completes in R + 3.
