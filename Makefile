@@ -23,7 +23,8 @@ REDUCED    := $(addprefix -G,$(call name_value,$(FU_REDUCED_PARAMS)))
 .PHONY: all check check-correlator check-vtx check-jet clean
 .PHONY: lint lint-correlator lint-verilator lint-slang elab elab-correlator test test-correlator test-model
 .PHONY: test-unit test-top test-reduced accuracy accuracy-model throughput coverage coverage-correlator formal
-.PHONY: formal-correlator mutants mutants-correlator synth pnr pnr-synth pnr-units gate
+.PHONY: formal-correlator mutants mutants-correlator synth synth-correlator pnr pnr-correlator pnr-synth
+.PHONY: pnr-units gate
 .PHONY: vtx-lint vtx-elab vtx-test vtx-test-model vtx-test-unit vtx-test-top vtx-two-modes vtx-accuracy
 .PHONY: vtx-accuracy-model vtx-throughput vtx-coverage vtx-formal vtx-mutants vtx-synth vtx-pnr vtx-pnr-synth
 .PHONY: jet-lint jet-elab jet-test jet-test-model jet-test-unit jet-test-top jet-test-reduced jet-accuracy
@@ -127,17 +128,25 @@ mutants-correlator:
 # -----------------------------------------------------------------------------
 # Synthesis and layout
 # -----------------------------------------------------------------------------
+# Every block is synthesized at full size, side by side, and the target fails
+# when any of them misses a target.
 synth:
+	$(MAKE) -k -j3 --output-sync=target synth-correlator vtx-synth jet-synth
+
+synth-correlator:
 	bash syn/synth.sh $(BUILD)/synth/hierarchical
 	FU_SYNTH_FLATTEN=1 bash syn/synth.sh $(BUILD)/synth/flat
 
-# The reduced fu_top of syn/reduced.mk is laid out whole. The units can also
-# be laid out one by one at full size.
+# Every block is laid out at its reduced size, whole where that build is under
+# 40,000 cells and otherwise unit by unit (syn/orfs/run_layouts.sh).
 pnr:
-	bash syn/orfs/run_pnr.sh $(BUILD)/pnr
+	bash syn/orfs/run_layouts.sh $(BUILD)/pnr
+
+pnr-correlator:
+	bash syn/orfs/run_layouts.sh $(BUILD)/pnr correlator
 
 pnr-synth:
-	bash syn/orfs/run_pnr.sh --synth $(BUILD)/pnr
+	bash syn/orfs/run_pnr.sh --synth $(BUILD)/pnr_synth
 
 pnr-units:
 	status=0; for unit in $(PNR_UNITS); do \
@@ -198,10 +207,10 @@ vtx-synth:
 	$(VTX_SYNTH) FU_SYNTH_FLATTEN=1 bash syn/synth.sh $(BUILD)/vtx_synth/flat
 
 vtx-pnr:
-	FU_PNR_CONFIG=syn/orfs/vtx_config.mk bash syn/orfs/run_pnr.sh $(BUILD)/vtx_pnr
+	bash syn/orfs/run_layouts.sh $(BUILD)/pnr vtx
 
 vtx-pnr-synth:
-	FU_PNR_CONFIG=syn/orfs/vtx_config.mk bash syn/orfs/run_pnr.sh --synth $(BUILD)/vtx_pnr
+	FU_PNR_CONFIG=syn/orfs/vtx_config.mk bash syn/orfs/run_pnr.sh --synth $(BUILD)/vtx_pnr_synth
 
 # -----------------------------------------------------------------------------
 # Jet and missing-energy engine
@@ -263,10 +272,10 @@ jet-synth:
 	$(JET_SYNTH) FU_SYNTH_FLATTEN=1 bash syn/synth.sh $(BUILD)/jet_synth/flat
 
 jet-pnr:
-	FU_PNR_CONFIG=syn/orfs/jet_config.mk bash syn/orfs/run_pnr.sh $(BUILD)/jet_pnr
+	bash syn/orfs/run_layouts.sh $(BUILD)/pnr jet
 
 jet-pnr-synth:
-	FU_PNR_CONFIG=syn/orfs/jet_config.mk bash syn/orfs/run_pnr.sh --synth $(BUILD)/jet_pnr
+	FU_PNR_CONFIG=syn/orfs/jet_config.mk bash syn/orfs/run_pnr.sh --synth $(BUILD)/jet_pnr_synth
 
 clean:
 	rm -rf $(BUILD)

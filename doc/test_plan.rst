@@ -255,7 +255,7 @@ Testbench build               30 s
 Gate-level run
 --------------
 
-``make gate`` runs ``dv/gate/run_gate.sh`` outside CI, after ``make pnr`` has written the layout flow's synthesized netlist of the reduced fu_top. It takes the final netlist of a fu_top layout where one exists. None exists, so it takes the synthesized netlist. It makes three checks, and a missing tool, model, netlist or report line fails it.
+``make gate`` runs ``dv/gate/run_gate.sh`` outside CI, after ``make pnr-synth`` has written the layout flow's synthesized netlist of the whole reduced fu_top. ``make pnr`` lays the correlator out unit by unit, so no routed netlist of the whole top exists, and the gate run takes the synthesized netlist. It makes three checks, and a missing tool, model, netlist or report line fails it.
 
 The Verilator run takes ``dv/gate/fu_gate_cells.v`` in place of the platform's sequential cell models. The platform models build in Verilator, but there the table primitive of the asynchronous set and reset flip-flop differs from Icarus when one flip-flop feeds another in the same time step, and the netlist then fails from its first event. ``dv/gate/fu_gate_cell_check.v`` drives chains of three of every flip-flop and latch of the platform's sequential file, in Icarus with the platform's models and in Verilator with the project's. The two traces must agree in every value that the platform's model knows.
 

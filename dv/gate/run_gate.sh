@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
 # =============================================================================
 # run_gate.sh
-# Gate-level test and reset check of the layout netlist
+# Gate-level test and reset check of the synthesized netlist
 # =============================================================================
 #
 # Usage: dv/gate/run_gate.sh [build folder]
-# The netlist is the routed netlist of the reduced fu_top from make pnr, with
-# the flow's buffers and hold cells. FU_GATE_NETLIST names another netlist of
-# the same build, FU_GATE_TEST the top-level test.
+# The netlist is the layout flow's synthesized netlist of the whole reduced
+# fu_top from make pnr-synth. The layouts of make pnr take the correlator unit
+# by unit, so no routed netlist of the whole top exists. FU_GATE_NETLIST names
+# another netlist of the same build, FU_GATE_TEST the top-level test.
 set -u -o pipefail
 
 repository=$(cd "$(dirname "$0")/../.." && pwd)
@@ -16,8 +17,8 @@ build=${1:-build}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 work=$build/gate
-results=$build/pnr/results/asap7/fusilier_pf/base
-netlist=${FU_GATE_NETLIST:-$results/6_final.v}
+results=$build/pnr_synth/results/asap7/fusilier_pf/base
+netlist=${FU_GATE_NETLIST:-$results/1_2_yosys.v}
 test_name=${FU_GATE_TEST:-back_to_back_full}
 
 fail() {
@@ -41,7 +42,7 @@ verilator_cell_models=(dv/gate/fu_gate_cells.v)
 for model in "${cell_models[@]}"; do
   [ "$model" = "${sequential_models[0]}" ] || verilator_cell_models+=("$model")
 done
-[ -s "$netlist" ] || fail "netlist $netlist not found, run make pnr first"
+[ -s "$netlist" ] || fail "netlist $netlist not found, run make pnr-synth first"
 mapfile -t macro_models < <(grep -v -E '^\s*($|#|//)' dv/models/asap7/models.f)
 
 # Sizes of the laid-out build, as the reduced build's definition gives them

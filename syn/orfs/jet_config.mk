@@ -4,10 +4,22 @@
 # =============================================================================
 FU_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
-# The full size is past 40,000 cells, so the layout takes the reduced build of
-# syn/jet_reduced.mk, with every unit present.
+# FU_PNR_UNIT names one unit to lay out alone, with the parameters given in
+# FU_PNR_PARAMS. Left empty, the flow takes fu_jet_top at the reduced size of
+# syn/jet_reduced.mk.
+FU_PNR_UNIT ?=
+
 include $(FU_ROOT)/syn/jet_reduced.mk
+
+ifeq ($(strip $(FU_PNR_UNIT)),)
 FU_JET_PNR_PARAMS ?= $(FU_JET_REDUCED_PARAMS)
+FU_JET_PNR_NAME   := fu_jet_top
+FU_JET_PNR_NICK   := fusilier_jet
+else
+FU_JET_PNR_PARAMS ?= $(FU_PNR_PARAMS)
+FU_JET_PNR_NAME   := $(FU_PNR_UNIT)
+FU_JET_PNR_NICK   := fusilier_$(patsubst fu_%,%,$(FU_PNR_UNIT))
+endif
 
 # Register files that the RAM wrapper can select for a 1R1W store
 FU_JET_MACROS ?= fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
@@ -20,8 +32,8 @@ FU_JET_FILE_LIST := $(shell awk '!/^[[:space:]]*(\/\/|\#)/ { for (i = 1; i <= NF
 # Design
 # -----------------------------------------------------------------------------
 export PLATFORM             = asap7
-export DESIGN_NAME          = fu_jet_top
-export DESIGN_NICKNAME      = fusilier_jet
+export DESIGN_NAME          = $(FU_JET_PNR_NAME)
+export DESIGN_NICKNAME      = $(FU_JET_PNR_NICK)
 export VERILOG_FILES        = $(sort $(foreach file,$(FU_JET_FILE_LIST),$(if $(filter /%,$(file)),$(file),$(FU_ROOT)/$(file))))
 export VERILOG_INCLUDE_DIRS = $(FU_ROOT)/rtl/include
 export VERILOG_DEFINES      = -D FU_ASAP7_MACROS
@@ -50,9 +62,16 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-# The halo matches the one assumed by the RAM wrapper's macro selection.
-export MACRO_PLACE_HALO     = 2 2
-export CORE_UTILIZATION     = 40
+# The register files carry all their pins on one long edge, about 200 of them
+# in 34 um, so the macro placer keeps 20 um between macros side by side and a
+# neighbour's halo never closes the channel that those pins and their tie
+# cells need. Rows reach to 2 um from a macro, which is the footprint that the
+# RAM wrappers' macro selection counts. The core is sized for the wide halos of
+# a unit that holds mostly macros, such as fu_csr.
+export MACRO_PLACE_HALO     = 10 2
+export MACRO_ROWS_HALO_X    = 2
+export MACRO_ROWS_HALO_Y    = 2
+export CORE_UTILIZATION     = 25
 export PLACE_DENSITY        = 0.60
 export NUM_CORES           ?= $(shell nproc)
 

@@ -97,7 +97,11 @@ flow_setup_ws=$(awk '$1 == "worst" && $2 == "slack" && $3 == "max" { print $4 }'
 [ -n "$flow_setup_ws" ] || fail "no worst setup slack in $finish_report"
 
 # Every line of the corner report is read, and one it does not know fails.
-summary=$(awk -v drc="$drc_count" -v flow_ws="$flow_setup_ws" -v corners="WC BC" '
+# A block top must time reset paths to its ports. A unit laid out alone takes
+# rst_n as a port, and some units have no cleared flop that drives an output.
+block_top=1
+[ -z "${FU_PNR_UNIT:-}" ] || block_top=0
+summary=$(awk -v drc="$drc_count" -v flow_ws="$flow_setup_ws" -v corners="WC BC" -v block_top="$block_top" '
   function number(text) {
     if (text !~ /^-?[0-9]+(\.[0-9]+)?$/) { bad = bad " unparsed number " text; return 0 }
     return text + 0
@@ -147,13 +151,23 @@ summary=$(awk -v drc="$drc_count" -v flow_ws="$flow_setup_ws" -v corners="WC BC"
     for (i = 1; i <= count; i++) {
       c = names[i]
       if (!(c in port_seen)) { bad = bad " no output port figures for corner " c; continue }
-      if (reset_setup_paths[c] == 0 || reset_hold_paths[c] == 0) bad = bad " no reset paths to output ports at " c
-      slack[1] = number(port_setup[c]); slack[2] = number(reset_setup[c])
-      slack[3] = number(port_hold[c]); slack[4] = number(reset_hold[c])
-      printf "%-28s WNS %.2f ps, reset paths %d, WNS %.2f ps\n", "output ports setup " c, slack[1],
-        reset_setup_paths[c], slack[2]
-      printf "%-28s WNS %.2f ps, reset paths %d, WNS %.2f ps\n", "output ports hold " c, slack[3],
-        reset_hold_paths[c], slack[4]
+      if (block_top && (reset_setup_paths[c] == 0 || reset_hold_paths[c] == 0))
+        bad = bad " no reset paths to output ports at " c
+      slack[1] = number(port_setup[c]); slack[3] = number(port_hold[c])
+      slack[2] = (reset_setup_paths[c] == 0 ? 0 : number(reset_setup[c]))
+      slack[4] = (reset_hold_paths[c] == 0 ? 0 : number(reset_hold[c]))
+      if (reset_setup_paths[c] == 0) {
+        printf "%-28s WNS %.2f ps, no reset path\n", "output ports setup " c, slack[1]
+      } else {
+        printf "%-28s WNS %.2f ps, reset paths %d, WNS %.2f ps\n", "output ports setup " c, slack[1],
+          reset_setup_paths[c], slack[2]
+      }
+      if (reset_hold_paths[c] == 0) {
+        printf "%-28s WNS %.2f ps, no reset path\n", "output ports hold " c, slack[3]
+      } else {
+        printf "%-28s WNS %.2f ps, reset paths %d, WNS %.2f ps\n", "output ports hold " c, slack[3],
+          reset_hold_paths[c], slack[4]
+      }
       for (k = 1; k <= 4; k++) if (slack[k] < 0) result = "FAIL"
     }
     # The flow reports the worst setup slack over all corners.
