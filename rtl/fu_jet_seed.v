@@ -79,6 +79,7 @@ module fu_jet_seed #(
   localparam [JET_SEED_INDEX_WIDTH-1:0] SEED_LIMIT_COUNT = JET_SEEDS;
   localparam [JET_SEED_INDEX_WIDTH-1:0] SEED_ONE = 1;
   localparam [JET_KEPT_COUNT_WIDTH-1:0] KEPT_COUNT_ONE = 1;
+  localparam [JET_POSITION_WIDTH-1:0] POSITION_ONE = 1;
 
   generate
     if (READ_PHASE < 1 || LAST_DECISION_PHASE >= RESULT_PHASE || DONE_WAIT < 1
@@ -147,9 +148,10 @@ module fu_jet_seed #(
   // ---------------------------------------------------------------------------
   // Region leaves
   // ---------------------------------------------------------------------------
-  // A leaf's head is the store's read data, which holds while no new read is
-  // made. The leaf reads its next position in the cycle its head is popped,
-  // so the next candidate is there one cycle later. A leaf whose positions
+  // A leaf's head is the store's read data, which the seed copy gives only
+  // in the cycle after a read. The leaf reads its next position in the cycle
+  // its head is popped, so the next candidate is there one cycle later, and
+  // reads its head again in every other cycle of the merge. A leaf whose positions
   // are all read and popped stands at the end of its stream. The event's
   // kept counts are final from in_event_start and its bank is not cleared
   // before three more events have been accepted, so the counts are read
@@ -178,6 +180,9 @@ module fu_jet_seed #(
 
       wire leaf_more = merge_running_q & (leaf_position_q != leaf_count);
       wire leaf_read = read_open & leaf_more & (~leaf_real_q | leaf_pop[region]);
+      wire leaf_again = merge_running_q & leaf_real_q & ~leaf_pop[region];
+      wire [JET_POSITION_WIDTH-1:0] leaf_next_position = leaf_position_q[JET_POSITION_WIDTH-1:0];
+      wire [JET_POSITION_WIDTH-1:0] leaf_head_position = leaf_next_position - POSITION_ONE;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -199,9 +204,9 @@ module fu_jet_seed #(
       assign leaf_real[region] = leaf_real_q;
       assign leaf_candidate[region*CANDIDATE_WIDTH+:CANDIDATE_WIDTH] =
           store_seed_data[region*JET_STORE_WIDTH+:CANDIDATE_WIDTH];
-      assign seed_read_enable[region] = leaf_read;
+      assign seed_read_enable[region] = leaf_read | leaf_again;
       assign seed_read_position[region*JET_POSITION_WIDTH+:JET_POSITION_WIDTH] =
-          leaf_position_q[JET_POSITION_WIDTH-1:0];
+          leaf_again ? leaf_head_position : leaf_next_position;
     end
   endgenerate
 

@@ -209,6 +209,22 @@ module fu_jet_seed_checker #(
     end
   endgenerate
 
+  // The seed copies give read data only in the cycle after a read, so a
+  // leaf's head in the merge was read in the cycle before.
+  logic [REGIONS-1:0] seed_read_enable_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_read_enable_q <= '0;
+    end else begin
+      seed_read_enable_q <= seed_read_enable;
+    end
+  end
+
+  a_head_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_running_q |-> (leaf_real & ~seed_read_enable_q) == '0);
+
   logic [COUNTS_WIDTH-1:0] event_counts_q;
   logic                    counts_settled;
 
