@@ -61,7 +61,7 @@ in_error_capacity, range, order     High in cycle t + 2 for a word on the ports 
 in_error_region_flag                High in cycle t + 2 for a header on the ports in cycle t
 in_error_framing                    High in t + 2 for a replacing or lost-tlast header and for a count mismatch at ``tlast``, and one cycle after an older-ID discard
 in_discard                          High in C + 4 of a close discarded for spacing
-seed_read_*, cluster_read_*         Read in cycle m, data in m + 1. Seed read data hold until the next read, cluster read data only in m + 1
+seed_read_*, cluster_read_*         Read in cycle m, data in m + 1 only
 store_count                         The kept counts of the four banks of a region
 seed_*                              Strobe ``seed_done`` in C + 76, seeds and descriptor held until the next strobe
 cluster_*                           Strobe ``cluster_done`` in C + 146, results held until the next strobe
@@ -147,7 +147,7 @@ A frame of a region that is disabled for an event can be open or pending across 
 fu_jet_store
 ============
 
-Each region has its own instance with two copies, the seed copy and the cluster copy. Each copy is a ``fu_ram_1r1w`` of 4 x KEPT words of 42 bits, which maps to one fakeregfile_32x46 at full size when ``FU_ASAP7_MACROS`` is defined. Both copies are written with the same edge. A word's address is the physical bank times KEPT plus its position. A seed leaf of fu_jet_seed takes its candidate from the read data until the merge tree pops it, so the seed copy keeps its read data until the next read. fu_jet_cluster takes each word in the cycle after its read, so the cluster copy is built with READ_HOLD set to zero. With the macros its read data is then defined only in the cycle after a read, and the wrapper adds no hold register to it. The flop build holds the read data of both copies.
+Each region has its own instance with two copies, the seed copy and the cluster copy. Each copy is a ``fu_ram_1r1w`` of 4 x KEPT words of 42 bits, which maps to one fakeregfile_32x46 at full size when ``FU_ASAP7_MACROS`` is defined. Both copies are written with the same edge. A word's address is the physical bank times KEPT plus its position. A seed leaf of fu_jet_seed reads its head again in every cycle of the merge until the tree pops it, and fu_jet_cluster takes each word in the cycle after its read, so both copies are built with READ_HOLD set to zero. With the macros their read data is then defined only in the cycle after a read, and the wrapper adds no hold register. The flop build holds the read data of both copies, so the seed checker asserts that every head in the merge was read in the cycle before, and the seed unit test gives random read data after a cycle without a read.
 
 The kept counts of the four banks are flops. The accept clears the count of the new fill bank on every region. A write at position p leaves the count of the fill bank at p + 1, and a header clears it. A region that sends nothing therefore never leaves an older event's candidates in a bank, and a disabled region's counts in an event's bank are ignored by the readers through the event's enable mask.
 
@@ -224,7 +224,7 @@ At REGIONS 6 the tree has two registered levels instead of three, so the first r
 Leaves
 ------
 
-The head of region r is the store's read data, which holds while no new read is made. A leaf reads its next position in the cycle its head is popped, so the next candidate is on ``store_seed_data`` one cycle later and a region can give one candidate a cycle with no prefetch buffer. A leaf holds a position counter (0 to KEPT) and a bit for an unconsumed head. Its kept count is the store's count of the event's bank, or zero for a region disabled for the event, read from ``store_count`` throughout the event: the counts are final from ``in_event_start``, and the bank is cleared only at the accept of the third event after, at least C + 192. A leaf whose positions are all read and whose head is popped stands at the end of its stream, and so does every leaf outside phases 1 to 62.
+The head of region r is the store's read data, which the seed copy gives only in the cycle after a read. A leaf reads its next position in the cycle its head is popped, so the next candidate is on ``store_seed_data`` one cycle later and a region can give one candidate a cycle with no prefetch buffer. In every other cycle of the merge a leaf with an unconsumed head reads the head's position again, one below its position counter, so the head stays on ``store_seed_data``. A leaf holds a position counter (0 to KEPT) and a bit for an unconsumed head. Its kept count is the store's count of the event's bank, or zero for a region disabled for the event, read from ``store_count`` throughout the event: the counts are final from ``in_event_start``, and the bank is cleared only at the accept of the third event after, at least C + 192. A leaf whose positions are all read and whose head is popped stands at the end of its stream, and so does every leaf outside phases 1 to 62.
 
 Merge tree
 ----------
