@@ -113,7 +113,9 @@ Frame trackers
 
 Each link has a frame tracker (``fu_jet_in_frame``) on every link, enabled or not. It holds an open and a pending bit, the event ID, the count of accepted candidate words (0 to 32), the candidate words still expected from the count field with an excess bit, the pT of the previous candidate word and the five findings of the frame (CAPACITY, RANGE, ORDER, count mismatch and REGION_FLAG). A close, an older-ID discard or ``csr_enable_set`` takes the pending frame with the same edge that frames the P1 word of the link, so the P1 word sees the link without a frame. ``csr_enable_set`` flushes every tracker, and the P1 word of its cycle raises nothing.
 
-The previous pT is loaded with all ones by the header, so the first candidate word never rises above it and no separate first-word bit is kept. The ORDER comparison is written as a carry chain. The count check loads the count field at the header and counts it down with every candidate word. A ``tlast`` word flags a mismatch when the count was already exhausted or is not at one. A header with ``tlast`` flags one when its count field is not zero. REGION_FLAG is the header's flags ANDed with ``csr_region_flag_mask`` in P1. Every tracker also gives the pulse of each finding in P1, and the OR over the links is registered, so every error pulse is high in t + 2.
+The previous pT is taken from every valid word. Between a header and a candidate word of its frame every valid word is a candidate word of that frame, so the ORDER test of a candidate word always sees the pT of the candidate word before it. A bit set by the header and cleared by the first candidate word marks that none came yet, and the first candidate word never rises. The ORDER comparison is written as a carry chain. The count check loads the count field at the header and counts it down with every candidate word. A ``tlast`` word flags a mismatch when the count was already exhausted or is not at one. A header with ``tlast`` flags one when its count field is not zero. REGION_FLAG is the header's flags ANDed with ``csr_region_flag_mask`` in P1.
+
+The library has no flop with a load enable, and a held bit needs a selection in front of its flop. The mapper builds it from one gate when the hold term comes from a flop of its own and not from the inverse of the load term, as in fu_jet_csr. The input register therefore keeps, per link, the inverse of the valid bit and the inverse of a valid header bit in flops of their own, and the previous pT and the event ID hold with these. The bound checker asserts that each copy is the inverse of its original. Every tracker also gives the pulse of each finding in P1, and the OR over the links is registered, so every error pulse is high in t + 2.
 
 Older pending frames
 --------------------
@@ -130,7 +132,7 @@ The spacing counter counts cycles since the last accept and saturates at 63, sta
 Descriptor and flags
 --------------------
 
-The findings of the frames taken from the enabled links (``region_enable_p2``) are ORed at the take and held until the accept. For an accepted close this mask equals REGION_ENABLE of cycle C + 3, because a commit can apply between C and C + 3 only at the accept edge of a close less than 63 cycles earlier. The descriptor loads with the accept edge: the event ID, the filled bank, the front flags, a kept total of zero, and SEED_PT_MIN, CONE_R2, HT_JET_PT_MIN, HT_ETA_MAX and REGION_ENABLE from ``csr_*`` of C + 3. FRAMING collects the discards (replaced frames, lost ``tlast``, older IDs) from the previous accept edge on. A count mismatch counts only through the close. The discard pulse in C + 4 reports discards with the accept edge itself, so the descriptor takes it in that cycle and keeps it. DISCARD collects the spacing discards between the two accepts.
+The findings of the frames taken from the enabled links (``region_enable_p2``) are ORed and registered in every cycle, and the accept, which always follows its take, reads those of the take. For an accepted close this mask equals REGION_ENABLE of cycle C + 3, because a commit can apply between C and C + 3 only at the accept edge of a close less than 63 cycles earlier. The descriptor loads with the accept edge: the event ID, the filled bank, the front flags, a kept total of zero, and SEED_PT_MIN, CONE_R2, HT_JET_PT_MIN, HT_ETA_MAX and REGION_ENABLE from ``csr_*`` of C + 3. FRAMING collects the discards (replaced frames, lost ``tlast``, older IDs) from the previous accept edge on. A count mismatch counts only through the close. The discard pulse in C + 4 reports discards with the accept edge itself, so the descriptor takes it in that cycle and keeps it. DISCARD collects the spacing discards between the two accepts. The descriptor fields hold with ``accept_hold``, an inverted copy of ``in_accept`` in a flop of its own, so each field bit maps to one gate.
 
 Store stage
 -----------
@@ -250,6 +252,8 @@ Seed buffers and results
 The slots are the working seed buffer and the output registers are the buffer the cluster unit reads, so one buffer is read while the other is written. The next event may start 63 cycles after this one and clears the working registers, so the seed count, SEED_LIMIT and the descriptor (kept total filled in, SEED_LIMIT added to the flags) are set aside with the edge ending phase 62. The outputs take them and slots 0 to 9 with the edge ending phase 71. The next event writes its first slot with the edge ending its phase 9, at least phase 72 of this one. ``seed_done`` is high in phase 72. Every timing condition above is a generate check on the schedule offsets, and the bound checker asserts it in simulation.
 
 ``in_event_descriptor`` holds from ``in_event_start`` to the next one, so the bank, the enable mask, SEED_PT_MIN and CONE_R2 are read from the port during the event and the descriptor is stored only with the results.
+
+The strobes that load the kept total, the results set aside and the outputs are flops, the last two decoded one cycle ahead from the phase and the done wait, and each has an inverted copy in a flop of its own for its hold term. As in fu_jet_csr, the mapper then builds the selection in front of each held bit from one gate rather than two. The bound checker asserts that the strobes match their decode and that each copy is the inverse of its strobe.
 
 Cone unit
 ---------

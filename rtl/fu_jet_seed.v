@@ -97,16 +97,37 @@ module fu_jet_seed #(
   reg start_follow_q;
   reg [DONE_WAIT_WIDTH-1:0] done_wait_q;
 
-  wire result_capture = merge_running_q & (merge_phase_q == RESULT_PHASE_VALUE);
-  wire output_load = done_wait_q == DONE_WAIT_LAST;
+  // The strobes that load the kept total, the results and the outputs are
+  // flops, each with an inverted copy for its hold term. The library has no
+  // flop with a load enable, and a hold term that the mapper cannot see as
+  // the inverse of the load term lets each held bit map to one gate rather
+  // than to a two-cell multiplexer.
+  reg start_hold_q;
+  reg result_capture_q;
+  reg result_hold_q;
+  reg output_load_q;
+  reg output_hold_q;
+
+  wire result_capture = result_capture_q;
+  wire output_load = output_load_q;
+  wire result_capture_next = ~in_event_start & merge_running_q
+                           & (merge_phase_q == RESULT_PHASE_VALUE - PHASE_ONE);
+  wire output_load_next = result_capture ? (DONE_WAIT_VALUE == DONE_WAIT_LAST)
+                                         : (done_wait_q == DONE_WAIT_LAST + DONE_WAIT_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_running_q <= 1'b0;
-      merge_phase_q   <= {PHASE_WIDTH{1'b0}};
-      start_follow_q  <= 1'b0;
+      merge_running_q  <= 1'b0;
+      merge_phase_q    <= {PHASE_WIDTH{1'b0}};
+      start_follow_q   <= 1'b0;
+      start_hold_q     <= 1'b1;
+      result_capture_q <= 1'b0;
+      result_hold_q    <= 1'b1;
     end else begin
-      start_follow_q <= in_event_start;
+      start_follow_q   <= in_event_start;
+      start_hold_q     <= ~in_event_start;
+      result_capture_q <= result_capture_next;
+      result_hold_q    <= ~result_capture_next;
       if (in_event_start) begin
         merge_running_q <= 1'b1;
         merge_phase_q   <= PHASE_ONE;
@@ -122,10 +143,14 @@ module fu_jet_seed #(
   // event hold until then.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_wait_q <= {DONE_WAIT_WIDTH{1'b0}};
-      seed_done   <= 1'b0;
+      done_wait_q   <= {DONE_WAIT_WIDTH{1'b0}};
+      output_load_q <= 1'b0;
+      output_hold_q <= 1'b1;
+      seed_done     <= 1'b0;
     end else begin
-      seed_done <= output_load;
+      output_load_q <= output_load_next;
+      output_hold_q <= ~output_load_next;
+      seed_done     <= output_load;
       if (result_capture) begin
         done_wait_q <= DONE_WAIT_VALUE;
       end else if (done_wait_q != {DONE_WAIT_WIDTH{1'b0}}) begin
@@ -228,9 +253,8 @@ module fu_jet_seed #(
   end
 
   always @(posedge clk) begin
-    if (start_follow_q) begin
-      kept_total_q <= kept_total;
-    end
+    kept_total_q <= ({JET_KEPT_TOTAL_WIDTH{start_follow_q}} & kept_total)
+                  | ({JET_KEPT_TOTAL_WIDTH{start_hold_q}} & kept_total_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -471,19 +495,21 @@ module fu_jet_seed #(
   end
 
   always @(posedge clk) begin
-    if (result_capture) begin
-      result_descriptor_q <= result_descriptor_next;
-      result_count_q      <= seed_total_q;
-    end
+    result_descriptor_q <= ({JET_DESC_WIDTH{result_capture}} & result_descriptor_next)
+                         | ({JET_DESC_WIDTH{result_hold_q}} & result_descriptor_q);
+    result_count_q <= ({JET_SEED_INDEX_WIDTH{result_capture}} & seed_total_q)
+                    | ({JET_SEED_INDEX_WIDTH{result_hold_q}} & result_count_q);
   end
 
   always @(posedge clk) begin
-    if (output_load) begin
-      seed_descriptor <= result_descriptor_q;
-      seed_count      <= result_count_q;
-      seed_eta        <= slot_eta_q[SEED_ETA_WIDTH-1:0];
-      seed_phi        <= slot_phi_q[SEED_PHI_WIDTH-1:0];
-    end
+    seed_descriptor <= ({JET_DESC_WIDTH{output_load}} & result_descriptor_q)
+                     | ({JET_DESC_WIDTH{output_hold_q}} & seed_descriptor);
+    seed_count <= ({JET_SEED_INDEX_WIDTH{output_load}} & result_count_q)
+                | ({JET_SEED_INDEX_WIDTH{output_hold_q}} & seed_count);
+    seed_eta <= ({SEED_ETA_WIDTH{output_load}} & slot_eta_q[SEED_ETA_WIDTH-1:0])
+              | ({SEED_ETA_WIDTH{output_hold_q}} & seed_eta);
+    seed_phi <= ({SEED_PHI_WIDTH{output_load}} & slot_phi_q[SEED_PHI_WIDTH-1:0])
+              | ({SEED_PHI_WIDTH{output_hold_q}} & seed_phi);
   end
 
 endmodule
