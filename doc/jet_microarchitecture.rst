@@ -163,12 +163,12 @@ The registers of fu_jet_in per link and in total are listed below.
 ===================================================== ======== =====
 Registers                                             Per link Total
 ===================================================== ======== =====
-Input register                                        43       774
-Frame tracker                                         52       936
+Input register                                        45       810
+Frame tracker                                         53       954
 Store stage pipeline and kept count                   88       1,584
 Newest ID and close tests                             --       59
-Enable alignment, close, spacing, descriptor, pulses  --       197
-Total                                                 --       3,550
+Enable alignment, close, spacing, descriptor, pulses  --       198
+Total                                                 --       3,605
 ===================================================== ======== =====
 
 Each unit was synthesized alone at full size (REGIONS 18, KEPT 8) with ``syn/synth.sh``, ``FU_SYNTH_TOP`` set to the unit and ``FU_ASAP7_MACROS`` defined, with unit boundaries kept. The results are listed below against the unit budgets.
@@ -176,30 +176,30 @@ Each unit was synthesized alone at full size (REGIONS 18, KEPT 8) with ``syn/syn
 ================================== ======= ========== ============ =====================
 Unit                               Cells   Flip-flops Budget       Slow-corner slack
 ================================== ======= ========== ============ =====================
-fu_jet_in                          17,503  3,550      12,000       -108.3 ps
-  18 x fu_jet_in_frame             4,860   936
+fu_jet_in                          16,961  3,607      12,000       -160.9 ps
+  18 x fu_jet_in_frame             4,500   954
   18 x fu_jet_in_keep              5,958   1,584
-  fu_jet_in_newest                 3,653   25
+  fu_jet_in_newest                 3,517   25
   fu_jet_in_match                  999     34
-  top level of the unit            2,033   971
+  top level of the unit            1,987   1,010
 ================================== ======= ========== ============ =====================
 
-Every failing path of fu_jet_in starts at the ``csr_region_enable`` input, which the unit's constraints give an input delay of 588 ps, and runs through the newest-ID tree into a frame tracker. Within the block this input leaves a flop of fu_jet_csr. With the ``csr_*`` inputs given 60 ps, the same netlist has a worst slack of +363.3 ps on the same path, and the store-stage outputs have +1,192.4 ps.
+The flip-flops are two more than the registers listed above, because the SEED_LIMIT and SATURATE bits of the descriptor, which are always zero, now hold through their own hold term and are no longer removed. The ten worst paths of fu_jet_in start at the ``csr_region_enable`` input, which the unit's constraints give an input delay of 588 ps, and run through the newest-ID tree into a frame tracker. Within the block this input leaves a flop of fu_jet_csr. With the ``csr_*`` inputs given 60 ps, the netlist before the hold terms of the frame trackers had a worst slack of +363.3 ps on the same path and +1,192.4 ps at the store-stage outputs. That run was not repeated on this netlist, whose timing within the block is that of make jet-synth below.
 
 The store was synthesized alone at full size (KEPT 8) with ``syn/synth.sh``, ``FU_SYNTH_TOP`` set to the unit, with unit boundaries kept. The results are listed below.
 
 ================================== ======= ========== ============ =====================
 Unit                               Cells   Flip-flops Budget       Slow-corner slack
 ================================== ======= ========== ============ =====================
-fu_jet_store, one region           355     68         --           +1,460.3 ps
-  seed copy, read data hold        138     43
+fu_jet_store, one region           219     25         --           +1,460.3 ps
+  seed copy                        2       0
   cluster copy                     2       0
   counts, map, addresses           215     25
-fu_jet_store, 18 regions           6,444   1,224      1,000 with   --
+fu_jet_store, 18 regions           3,420   450        1,000 with   --
                                                       the top
 ================================== ======= ========== ============ =====================
 
-The figure for 18 regions is that of the run of make jet-synth with unit boundaries kept, where each store takes 358 cells. The worst path that ends on a flip-flop of a store in that run has +1,094.1 ps.
+The figure for 18 regions is that of the run of make jet-synth with unit boundaries kept, where each store takes 190 cells. Before the seed copies lost their read hold, each store took 358 cells there and the worst path that ended on a flip-flop of a store had +1,094.1 ps. That path was not measured again. The counts and the bank map, 25 flip-flops and about 165 cells of logic a region, are what is left above the budget.
 
 fu_jet_seed
 ===========
@@ -268,7 +268,7 @@ The registers of fu_jet_seed at the full size are listed below.
 ================================================ =====
 Registers                                        Bits
 ================================================ =====
-Phase, done wait, start follow and ``seed_done`` 13
+Phase, done wait, strobes and ``seed_done``      18
 Leaves: position counters and head bits          90
 Kept total                                       8
 Stream index and stop bit                        7
@@ -278,7 +278,7 @@ Results set aside (descriptor and count)         114
 Outputs (descriptor, count, seeds)               344
 Merge tree heads (6 x 41)                        246
 Cone units (10 x 30)                             300
-Total                                            1,394
+Total                                            1,399
 ================================================ =====
 
 Area and timing
@@ -290,16 +290,16 @@ The units were synthesized alone at the full size with ``syn/synth.sh``, ``FU_SY
 Unit                                  Cells   Flip-flops Budget Slow-corner slack
 ===================================== ======= ========== ====== =================
 fu_jet_cone, alone                    689     30         580    +1,186.6 ps
-fu_jet_seed, unit boundaries kept     14,895  1,394      10,000 +69.4 ps
-  10 x fu_jet_cone                    7,060   300
-  fu_jet_seed_tree                    3,424   246
-  top level of the unit               4,411   848
+fu_jet_seed, unit boundaries kept     14,458  1,399      10,000 +118.4 ps
+  10 x fu_jet_cone                    7,010   300
+  fu_jet_seed_tree                    3,439   246
+  top level of the unit               4,009   853
 fu_jet_seed, flattened                13,005  1,268      10,000 not measured
 ===================================== ======= ========== ====== =================
 
-The unit is over its budget. The ten cone units alone take about 7,000 cells, so the budget leaves about 3,000 for the tree, the slots and the registers. Each of the 17 merge nodes costs a 16-bit comparison and a 39-bit multiplexer, about 150 cells, and the 711 bits held with a load enable (slots, results set aside, outputs) cost a flip-flop and about two cells of multiplexer each. The flattened run merges the copies of CONE_R2 that the ten cone units register.
+The unit is over its budget. The ten cone units alone take about 7,000 cells, so the budget leaves about 3,000 for the tree, the slots and the registers. Each of the 17 merge nodes costs a 16-bit comparison and a 39-bit multiplexer, about 150 cells. The 253 slot bits cost a flip-flop and about two cells of multiplexer each, because their load terms are decided in the cycle. The 466 bits of the kept total, the results set aside and the outputs hold through flopped hold terms at about one cell each. The flattened run merges the copies of CONE_R2 that the ten cone units register.
 
-The worst path runs from the bank field of ``in_event_descriptor`` through the kept count multiplexer, the leaf's end test and the merge tree to ``seed_read_enable``, with the 588 ps port delays of the synthesis constraints on both ends. Between flip-flops the worst path has +1,199.4 ps, from an input port to a flip-flop +540.7 ps, and from a flip-flop to an output +728.1 ps.
+The worst path runs from the bank field of ``in_event_descriptor`` through the kept count multiplexer, the leaf's end test and the merge tree to ``seed_read_enable``, with the 588 ps port delays of the synthesis constraints on both ends. In the run before the leaves' re-reads and the flopped hold terms, the worst path between flip-flops had +1,199.4 ps, from an input port to a flip-flop +540.7 ps, and from a flip-flop to an output +728.1 ps. Those figures were not measured again.
 
 fu_jet_cluster
 ==============
@@ -626,18 +626,18 @@ The block was synthesized with ``make jet-synth`` at the full size, flattened fo
 ======================== ======= ========== ======= ========================
 Unit                     Cells   Flip-flops Budget  Result
 ======================== ======= ========== ======= ========================
-fu_jet_in                15,940  3,550      12,000  over
-fu_jet_seed              12,882  1,268      10,000  over
-fu_jet_cluster           41,396  2,566      27,000  over
-fu_jet_sums              5,540   765        6,000   within
+fu_jet_in                15,523  3,607      12,000  over
+fu_jet_seed              12,335  1,273      10,000  over
+fu_jet_cluster           41,769  2,566      27,000  over
+fu_jet_sums              5,875   765        6,000   within
 fu_jet_out               1,299   59         1,500   within
-fu_jet_csr               4,518   1,236      4,500   over
-18 x fu_jet_store, top   6,467   1,226      1,000   over
-Total, boundaries kept   88,042  10,670     62,000  not judged
-Total, flattened         84,061  10,461     65,000  missed
+fu_jet_csr               4,423   1,236      4,500   within
+18 x fu_jet_store, top   3,440   452        1,000   over
+Total, boundaries kept   84,664  9,958      62,000  not judged
+Total, flattened         80,754  9,806      65,000  missed
 ======================== ======= ========== ======= ========================
 
-The worst setup slack of the run with unit boundaries kept is +386.9 ps at the slow corner, from a fu_jet_csr flip-flop through the newest-ID tree of fu_jet_in. The plan's budgets rest on a cone unit of about 580 cells, a 16 x 16 multiply of about 1,200 and a table port of about 600. Synthesized alone here they take 689, 1,594 and 822 (874 for the octant table that returns both values), and the clustering unit holds 30 cone units and six multiplies. Every bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library.
+The worst setup slack of the run with unit boundaries kept is +338.5 ps at the slow corner, from a fu_jet_csr flip-flop to a flip-flop of fu_jet_in. The row of the stores and the top includes the reset synchronizer. Units whose RTL did not change move by up to two percent between runs, because every unit is mapped in one ABC run. fu_jet_csr took 4,518 and 4,572 cells in two earlier runs of the same RTL, so it sits at its budget rather than safely within it. The plan's budgets rest on a cone unit of about 580 cells, a 16 x 16 multiply of about 1,200 and a table port of about 600. Synthesized alone here they take 689, 1,594 and 822 (874 for the octant table that returns both values), and the clustering unit holds 30 cone units and six multiplies. Every bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library.
 
 The reduced build of ``syn/jet_reduced.mk`` (REGIONS 6, KEPT 4) is what the layout takes. ``make jet-pnr-synth`` runs the layout flow's synthesis of it alone, which maps without ABC as the flow is set up here. The results are listed below against the size that the layout is meant to take. The two smaller sizes were run by hand with the same configuration and a changed parameter line.
 
@@ -649,4 +649,4 @@ REGIONS 3, KEPT 4  37,394  4,889      6      35,000   missed
 REGIONS 2, KEPT 4  35,522  4,575      4      35,000   missed
 ================== ======= ========== ====== ======== ===============
 
-About 32,000 cells of the reduced build do not scale with REGIONS. Both fu_jet_seed and the one cluster lane hold ten cone units, and fu_jet_sums, fu_jet_csr and fu_jet_out are the same at every size, so no legal size meets the target with this RTL.
+About 32,000 cells of the reduced build do not scale with REGIONS. Both fu_jet_seed and the one cluster lane hold ten cone units, and fu_jet_sums, fu_jet_csr and fu_jet_out are the same at every size, so no legal size meets the target with this RTL. These figures were measured before the seed copies lost their read hold and before the flopped hold terms of fu_jet_seed and fu_jet_in, and were not measured again.
