@@ -72,6 +72,11 @@ export MACRO_PLACE_HALO     = 10 2
 export MACRO_ROWS_HALO_X    = 2
 export MACRO_ROWS_HALO_Y    = 2
 export CORE_UTILIZATION     = 25
+# fu_jet_store alone is two register files and about 200 cells, so its core is
+# sized for the two macros and their channels.
+ifeq ($(FU_JET_PNR_NAME),fu_jet_store)
+export CORE_UTILIZATION     = 10
+endif
 export PLACE_DENSITY        = 0.60
 export NUM_CORES           ?= $(shell nproc)
 
