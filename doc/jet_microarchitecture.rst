@@ -639,7 +639,7 @@ Total, flattened         80,754  9,806      65,000  missed
 
 The worst setup slack of the run with unit boundaries kept is +338.5 ps at the slow corner, from a fu_jet_csr flip-flop to a flip-flop of fu_jet_in. The row of the stores and the top includes the reset synchronizer. Units whose RTL did not change move by up to two percent between runs, because every unit is mapped in one ABC run. fu_jet_csr took 4,518 and 4,572 cells in two earlier runs of the same RTL, so it sits at its budget rather than safely within it. The plan's budgets rest on a cone unit of about 580 cells, a 16 x 16 multiply of about 1,200 and a table port of about 600. Synthesized alone here they take 689, 1,594 and 822 (874 for the octant table that returns both values), and the clustering unit holds 30 cone units and six multiplies. Every bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library.
 
-The reduced build of ``syn/jet_reduced.mk`` (REGIONS 6, KEPT 4) is what the layout takes. ``make jet-pnr-synth`` runs the layout flow's synthesis of it alone, which maps without ABC as the flow is set up here. The results are listed below against the size that the layout is meant to take. The two smaller sizes were run by hand with the same configuration and a changed parameter line.
+The layout takes the reduced build of ``syn/jet_reduced.mk`` (REGIONS 6, KEPT 4). ``make jet-pnr-synth`` runs the layout flow's synthesis of it whole, which maps without ABC as the flow is set up here. The results are listed below against the size at which a whole layout routes in about an hour here. Because the build stays past 40,000 cells, ``make jet-pnr`` lays it out unit by unit, each unit of ``fu_jet_top`` alone at the sizes the reduced build gives it. The two smaller sizes were run by hand with the same configuration and a changed parameter line.
 
 ================== ======= ========== ====== ======== ===============
 Build              Cells   Flip-flops Macros Target   Result
