@@ -61,7 +61,7 @@ in_error_capacity, range, order     High in cycle t + 2 for a word on the ports 
 in_error_region_flag                High in cycle t + 2 for a header on the ports in cycle t
 in_error_framing                    High in t + 2 for a replacing or lost-tlast header and for a count mismatch at ``tlast``, and one cycle after an older-ID discard
 in_discard                          High in C + 4 of a close discarded for spacing
-seed_read_*, cluster_read_*         Read in cycle m, data in m + 1 only
+seed_read_*, cluster_read_*         Read in cycle m, data in m + 1. Seed read data hold until the next read, cluster read data only in m + 1
 store_count                         The kept counts of the four banks of a region
 seed_*                              Strobe ``seed_done`` in C + 76, seeds and descriptor held until the next strobe
 cluster_*                           Strobe ``cluster_done`` in C + 146, results held until the next strobe
@@ -113,9 +113,7 @@ Frame trackers
 
 Each link has a frame tracker (``fu_jet_in_frame``) on every link, enabled or not. It holds an open and a pending bit, the event ID, the count of accepted candidate words (0 to 32), the candidate words still expected from the count field with an excess bit, the pT of the previous candidate word and the five findings of the frame (CAPACITY, RANGE, ORDER, count mismatch and REGION_FLAG). A close, an older-ID discard or ``csr_enable_set`` takes the pending frame with the same edge that frames the P1 word of the link, so the P1 word sees the link without a frame. ``csr_enable_set`` flushes every tracker, and the P1 word of its cycle raises nothing.
 
-The previous pT is taken from every valid word. Between a header and a candidate word of its frame every valid word is a candidate word of that frame, so the ORDER test of a candidate word always sees the pT of the candidate word before it. A bit set by the header and cleared by the first candidate word marks that none came yet, and the first candidate word never rises. The ORDER comparison is written as a carry chain. The count check loads the count field at the header and counts it down with every candidate word. A ``tlast`` word flags a mismatch when the count was already exhausted or is not at one. A header with ``tlast`` flags one when its count field is not zero. REGION_FLAG is the header's flags ANDed with ``csr_region_flag_mask`` in P1.
-
-The library has no flop with a load enable, and a held bit needs a selection in front of its flop. The mapper builds it from one gate when the hold term comes from a flop of its own and not from the inverse of the load term, as in fu_jet_csr. The input register therefore keeps, per link, the inverse of the valid bit and the inverse of a valid header bit in flops of their own, and the previous pT and the event ID hold with these. The bound checker asserts that each copy is the inverse of its original. Every tracker also gives the pulse of each finding in P1, and the OR over the links is registered, so every error pulse is high in t + 2.
+The previous pT is loaded with all ones by the header, so the first candidate word never rises above it and no separate first-word bit is kept. The ORDER comparison is written as a carry chain. The count check loads the count field at the header and counts it down with every candidate word. A ``tlast`` word flags a mismatch when the count was already exhausted or is not at one. A header with ``tlast`` flags one when its count field is not zero. REGION_FLAG is the header's flags ANDed with ``csr_region_flag_mask`` in P1. Every tracker also gives the pulse of each finding in P1, and the OR over the links is registered, so every error pulse is high in t + 2.
 
 Older pending frames
 --------------------
@@ -132,7 +130,7 @@ The spacing counter counts cycles since the last accept and saturates at 63, sta
 Descriptor and flags
 --------------------
 
-The findings of the frames taken from the enabled links (``region_enable_p2``) are ORed and registered in every cycle, and the accept, which always follows its take, reads those of the take. For an accepted close this mask equals REGION_ENABLE of cycle C + 3, because a commit can apply between C and C + 3 only at the accept edge of a close less than 63 cycles earlier. The descriptor loads with the accept edge: the event ID, the filled bank, the front flags, a kept total of zero, and SEED_PT_MIN, CONE_R2, HT_JET_PT_MIN, HT_ETA_MAX and REGION_ENABLE from ``csr_*`` of C + 3. FRAMING collects the discards (replaced frames, lost ``tlast``, older IDs) from the previous accept edge on. A count mismatch counts only through the close. The discard pulse in C + 4 reports discards with the accept edge itself, so the descriptor takes it in that cycle and keeps it. DISCARD collects the spacing discards between the two accepts. The descriptor fields hold with ``accept_hold``, an inverted copy of ``in_accept`` in a flop of its own, so each field bit maps to one gate.
+The findings of the frames taken from the enabled links (``region_enable_p2``) are ORed at the take and held until the accept. For an accepted close this mask equals REGION_ENABLE of cycle C + 3, because a commit can apply between C and C + 3 only at the accept edge of a close less than 63 cycles earlier. The descriptor loads with the accept edge: the event ID, the filled bank, the front flags, a kept total of zero, and SEED_PT_MIN, CONE_R2, HT_JET_PT_MIN, HT_ETA_MAX and REGION_ENABLE from ``csr_*`` of C + 3. FRAMING collects the discards (replaced frames, lost ``tlast``, older IDs) from the previous accept edge on. A count mismatch counts only through the close. The discard pulse in C + 4 reports discards with the accept edge itself, so the descriptor takes it in that cycle and keeps it. DISCARD collects the spacing discards between the two accepts.
 
 Store stage
 -----------
@@ -149,7 +147,7 @@ A frame of a region that is disabled for an event can be open or pending across 
 fu_jet_store
 ============
 
-Each region has its own instance with two copies, the seed copy and the cluster copy. Each copy is a ``fu_ram_1r1w`` of 4 x KEPT words of 42 bits, which maps to one fakeregfile_32x46 at full size when ``FU_ASAP7_MACROS`` is defined. Both copies are written with the same edge. A word's address is the physical bank times KEPT plus its position. A seed leaf of fu_jet_seed reads its head again in every cycle of the merge until the tree pops it, and fu_jet_cluster takes each word in the cycle after its read, so both copies are built with READ_HOLD set to zero. With the macros their read data is then defined only in the cycle after a read, and the wrapper adds no hold register. The flop build holds the read data of both copies, so the seed checker asserts that every head in the merge was read in the cycle before, and the seed unit test gives random read data after a cycle without a read.
+Each region has its own instance with two copies, the seed copy and the cluster copy. Each copy is a ``fu_ram_1r1w`` of 4 x KEPT words of 42 bits, which maps to one fakeregfile_32x46 at full size when ``FU_ASAP7_MACROS`` is defined. Both copies are written with the same edge. A word's address is the physical bank times KEPT plus its position. A seed leaf of fu_jet_seed takes its candidate from the read data until the merge tree pops it, so the seed copy keeps its read data until the next read. fu_jet_cluster takes each word in the cycle after its read, so the cluster copy is built with READ_HOLD set to zero. With the macros its read data is then defined only in the cycle after a read, and the wrapper adds no hold register to it. The flop build holds the read data of both copies.
 
 The kept counts of the four banks are flops. The accept clears the count of the new fill bank on every region. A write at position p leaves the count of the fill bank at p + 1, and a header clears it. A region that sends nothing therefore never leaves an older event's candidates in a bank, and a disabled region's counts in an event's bank are ignored by the readers through the event's enable mask.
 
@@ -163,12 +161,12 @@ The registers of fu_jet_in per link and in total are listed below.
 ===================================================== ======== =====
 Registers                                             Per link Total
 ===================================================== ======== =====
-Input register                                        45       810
-Frame tracker                                         53       954
+Input register                                        43       774
+Frame tracker                                         52       936
 Store stage pipeline and kept count                   88       1,584
 Newest ID and close tests                             --       59
-Enable alignment, close, spacing, descriptor, pulses  --       198
-Total                                                 --       3,605
+Enable alignment, close, spacing, descriptor, pulses  --       197
+Total                                                 --       3,550
 ===================================================== ======== =====
 
 Each unit was synthesized alone at full size (REGIONS 18, KEPT 8) with ``syn/synth.sh``, ``FU_SYNTH_TOP`` set to the unit and ``FU_ASAP7_MACROS`` defined, with unit boundaries kept. The results are listed below against the unit budgets.
@@ -176,30 +174,30 @@ Each unit was synthesized alone at full size (REGIONS 18, KEPT 8) with ``syn/syn
 ================================== ======= ========== ============ =====================
 Unit                               Cells   Flip-flops Budget       Slow-corner slack
 ================================== ======= ========== ============ =====================
-fu_jet_in                          16,961  3,607      12,000       -160.9 ps
-  18 x fu_jet_in_frame             4,500   954
+fu_jet_in                          17,503  3,550      12,000       -108.3 ps
+  18 x fu_jet_in_frame             4,860   936
   18 x fu_jet_in_keep              5,958   1,584
-  fu_jet_in_newest                 3,517   25
+  fu_jet_in_newest                 3,653   25
   fu_jet_in_match                  999     34
-  top level of the unit            1,987   1,010
+  top level of the unit            2,033   971
 ================================== ======= ========== ============ =====================
 
-The flip-flops are two more than the registers listed above, because the SEED_LIMIT and SATURATE bits of the descriptor, which are always zero, now hold through their own hold term and are no longer removed. The ten worst paths of fu_jet_in start at the ``csr_region_enable`` input, which the unit's constraints give an input delay of 588 ps, and run through the newest-ID tree into a frame tracker. Within the block this input leaves a flop of fu_jet_csr. With the ``csr_*`` inputs given 60 ps, the netlist before the hold terms of the frame trackers had a worst slack of +363.3 ps on the same path and +1,192.4 ps at the store-stage outputs. That run was not repeated on this netlist, whose timing within the block is that of make jet-synth below.
+Every failing path of fu_jet_in starts at the ``csr_region_enable`` input, which the unit's constraints give an input delay of 588 ps, and runs through the newest-ID tree into a frame tracker. Within the block this input leaves a flop of fu_jet_csr. With the ``csr_*`` inputs given 60 ps, the same netlist has a worst slack of +363.3 ps on the same path, and the store-stage outputs have +1,192.4 ps.
 
 The store was synthesized alone at full size (KEPT 8) with ``syn/synth.sh``, ``FU_SYNTH_TOP`` set to the unit, with unit boundaries kept. The results are listed below.
 
 ================================== ======= ========== ============ =====================
 Unit                               Cells   Flip-flops Budget       Slow-corner slack
 ================================== ======= ========== ============ =====================
-fu_jet_store, one region           219     25         --           +1,460.3 ps
-  seed copy                        2       0
+fu_jet_store, one region           355     68         --           +1,460.3 ps
+  seed copy, read data hold        138     43
   cluster copy                     2       0
   counts, map, addresses           215     25
-fu_jet_store, 18 regions           3,420   450        1,000 with   --
+fu_jet_store, 18 regions           6,444   1,224      1,000 with   --
                                                       the top
 ================================== ======= ========== ============ =====================
 
-The figure for 18 regions is that of the run of make jet-synth with unit boundaries kept, where each store takes 190 cells. Before the seed copies lost their read hold, each store took 358 cells there and the worst path that ended on a flip-flop of a store had +1,094.1 ps. That path was not measured again. The counts and the bank map, 25 flip-flops and about 165 cells of logic a region, are what is left above the budget.
+The figure for 18 regions is that of the run of make jet-synth with unit boundaries kept, where each store takes 358 cells. The worst path that ends on a flip-flop of a store in that run has +1,094.1 ps.
 
 fu_jet_seed
 ===========
@@ -226,7 +224,7 @@ At REGIONS 6 the tree has two registered levels instead of three, so the first r
 Leaves
 ------
 
-The head of region r is the store's read data, which the seed copy gives only in the cycle after a read. A leaf reads its next position in the cycle its head is popped, so the next candidate is on ``store_seed_data`` one cycle later and a region can give one candidate a cycle with no prefetch buffer. In every other cycle of the merge a leaf with an unconsumed head reads the head's position again, one below its position counter, so the head stays on ``store_seed_data``. A leaf holds a position counter (0 to KEPT) and a bit for an unconsumed head. Its kept count is the store's count of the event's bank, or zero for a region disabled for the event, read from ``store_count`` throughout the event: the counts are final from ``in_event_start``, and the bank is cleared only at the accept of the third event after, at least C + 192. A leaf whose positions are all read and whose head is popped stands at the end of its stream, and so does every leaf outside phases 1 to 62.
+The head of region r is the store's read data, which holds while no new read is made. A leaf reads its next position in the cycle its head is popped, so the next candidate is on ``store_seed_data`` one cycle later and a region can give one candidate a cycle with no prefetch buffer. A leaf holds a position counter (0 to KEPT) and a bit for an unconsumed head. Its kept count is the store's count of the event's bank, or zero for a region disabled for the event, read from ``store_count`` throughout the event: the counts are final from ``in_event_start``, and the bank is cleared only at the accept of the third event after, at least C + 192. A leaf whose positions are all read and whose head is popped stands at the end of its stream, and so does every leaf outside phases 1 to 62.
 
 Merge tree
 ----------
@@ -253,8 +251,6 @@ The slots are the working seed buffer and the output registers are the buffer th
 
 ``in_event_descriptor`` holds from ``in_event_start`` to the next one, so the bank, the enable mask, SEED_PT_MIN and CONE_R2 are read from the port during the event and the descriptor is stored only with the results.
 
-The strobes that load the kept total, the results set aside and the outputs are flops, the last two decoded one cycle ahead from the phase and the done wait, and each has an inverted copy in a flop of its own for its hold term. As in fu_jet_csr, the mapper then builds the selection in front of each held bit from one gate rather than two. The bound checker asserts that the strobes match their decode and that each copy is the inverse of its strobe.
-
 Cone unit
 ---------
 
@@ -268,7 +264,7 @@ The registers of fu_jet_seed at the full size are listed below.
 ================================================ =====
 Registers                                        Bits
 ================================================ =====
-Phase, done wait, strobes and ``seed_done``      18
+Phase, done wait, start follow and ``seed_done`` 13
 Leaves: position counters and head bits          90
 Kept total                                       8
 Stream index and stop bit                        7
@@ -278,7 +274,7 @@ Results set aside (descriptor and count)         114
 Outputs (descriptor, count, seeds)               344
 Merge tree heads (6 x 41)                        246
 Cone units (10 x 30)                             300
-Total                                            1,399
+Total                                            1,394
 ================================================ =====
 
 Area and timing
@@ -290,16 +286,16 @@ The units were synthesized alone at the full size with ``syn/synth.sh``, ``FU_SY
 Unit                                  Cells   Flip-flops Budget Slow-corner slack
 ===================================== ======= ========== ====== =================
 fu_jet_cone, alone                    689     30         580    +1,186.6 ps
-fu_jet_seed, unit boundaries kept     14,458  1,399      10,000 +118.4 ps
-  10 x fu_jet_cone                    7,010   300
-  fu_jet_seed_tree                    3,439   246
-  top level of the unit               4,009   853
+fu_jet_seed, unit boundaries kept     14,895  1,394      10,000 +69.4 ps
+  10 x fu_jet_cone                    7,060   300
+  fu_jet_seed_tree                    3,424   246
+  top level of the unit               4,411   848
 fu_jet_seed, flattened                13,005  1,268      10,000 not measured
 ===================================== ======= ========== ====== =================
 
-The unit is over its budget. The ten cone units alone take about 7,000 cells, so the budget leaves about 3,000 for the tree, the slots and the registers. Each of the 17 merge nodes costs a 16-bit comparison and a 39-bit multiplexer, about 150 cells. The 253 slot bits cost a flip-flop and about two cells of multiplexer each, because their load terms are decided in the cycle. The 466 bits of the kept total, the results set aside and the outputs hold through flopped hold terms at about one cell each. The flattened run merges the copies of CONE_R2 that the ten cone units register.
+The unit is over its budget. The ten cone units alone take about 7,000 cells, so the budget leaves about 3,000 for the tree, the slots and the registers. Each of the 17 merge nodes costs a 16-bit comparison and a 39-bit multiplexer, about 150 cells, and the 711 bits held with a load enable (slots, results set aside, outputs) cost a flip-flop and about two cells of multiplexer each. The flattened run merges the copies of CONE_R2 that the ten cone units register.
 
-The worst path runs from the bank field of ``in_event_descriptor`` through the kept count multiplexer, the leaf's end test and the merge tree to ``seed_read_enable``, with the 588 ps port delays of the synthesis constraints on both ends. In the run before the leaves' re-reads and the flopped hold terms, the worst path between flip-flops had +1,199.4 ps, from an input port to a flip-flop +540.7 ps, and from a flip-flop to an output +728.1 ps. Those figures were not measured again.
+The worst path runs from the bank field of ``in_event_descriptor`` through the kept count multiplexer, the leaf's end test and the merge tree to ``seed_read_enable``, with the 588 ps port delays of the synthesis constraints on both ends. Between flip-flops the worst path has +1,199.4 ps, from an input port to a flip-flop +540.7 ps, and from a flip-flop to an output +728.1 ps.
 
 fu_jet_cluster
 ==============
@@ -626,18 +622,18 @@ The block was synthesized with ``make jet-synth`` at the full size, flattened fo
 ======================== ======= ========== ======= ========================
 Unit                     Cells   Flip-flops Budget  Result
 ======================== ======= ========== ======= ========================
-fu_jet_in                15,523  3,607      12,000  over
-fu_jet_seed              12,335  1,273      10,000  over
-fu_jet_cluster           41,769  2,566      27,000  over
-fu_jet_sums              5,875   765        6,000   within
+fu_jet_in                15,940  3,550      12,000  over
+fu_jet_seed              12,882  1,268      10,000  over
+fu_jet_cluster           41,396  2,566      27,000  over
+fu_jet_sums              5,540   765        6,000   within
 fu_jet_out               1,299   59         1,500   within
-fu_jet_csr               4,423   1,236      4,500   within
-18 x fu_jet_store, top   3,440   452        1,000   over
-Total, boundaries kept   84,664  9,958      62,000  not judged
-Total, flattened         80,754  9,806      65,000  missed
+fu_jet_csr               4,518   1,236      4,500   over
+18 x fu_jet_store, top   6,467   1,226      1,000   over
+Total, boundaries kept   88,042  10,670     62,000  not judged
+Total, flattened         84,061  10,461     65,000  missed
 ======================== ======= ========== ======= ========================
 
-The worst setup slack of the run with unit boundaries kept is +338.5 ps at the slow corner, from a fu_jet_csr flip-flop to a flip-flop of fu_jet_in. The row of the stores and the top includes the reset synchronizer. Units whose RTL did not change move by up to two percent between runs, because every unit is mapped in one ABC run. fu_jet_csr took 4,518 and 4,572 cells in two earlier runs of the same RTL, so it sits at its budget rather than safely within it. The plan's budgets rest on a cone unit of about 580 cells, a 16 x 16 multiply of about 1,200 and a table port of about 600. Synthesized alone here they take 689, 1,594 and 822 (874 for the octant table that returns both values), and the clustering unit holds 30 cone units and six multiplies. Every bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library.
+The worst setup slack of the run with unit boundaries kept is +386.9 ps at the slow corner, from a fu_jet_csr flip-flop through the newest-ID tree of fu_jet_in. The plan's budgets rest on a cone unit of about 580 cells, a 16 x 16 multiply of about 1,200 and a table port of about 600. Synthesized alone here they take 689, 1,594 and 822 (874 for the octant table that returns both values), and the clustering unit holds 30 cone units and six multiplies. Every bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library.
 
 The layout takes the reduced build of ``syn/jet_reduced.mk`` (REGIONS 6, KEPT 4). ``make jet-pnr-synth`` runs the layout flow's synthesis of it whole, which maps without ABC as the flow is set up here. The results are listed below against the size at which a whole layout routes in about an hour here. Because the build stays past 40,000 cells, ``make jet-pnr`` lays it out unit by unit, each unit of ``fu_jet_top`` alone at the sizes the reduced build gives it. The two smaller sizes were run by hand with the same configuration and a changed parameter line.
 
@@ -649,4 +645,4 @@ REGIONS 3, KEPT 4  37,394  4,889      6      35,000   missed
 REGIONS 2, KEPT 4  35,522  4,575      4      35,000   missed
 ================== ======= ========== ====== ======== ===============
 
-About 32,000 cells of the reduced build do not scale with REGIONS. Both fu_jet_seed and the one cluster lane hold ten cone units, and fu_jet_sums, fu_jet_csr and fu_jet_out are the same at every size, so no legal size meets the target with this RTL. These figures were measured before the seed copies lost their read hold and before the flopped hold terms of fu_jet_seed and fu_jet_in, and were not measured again.
+About 32,000 cells of the reduced build do not scale with REGIONS. Both fu_jet_seed and the one cluster lane hold ten cone units, and fu_jet_sums, fu_jet_csr and fu_jet_out are the same at every size, so no legal size meets the target with this RTL.

@@ -260,7 +260,7 @@ The tests below cover the register map, the sticky bits, the interrupt and reset
 Seed unit testbench
 ===================
 
-``make jet-test-unit`` runs ``dv/jet/unit/run_seed_tb.sh``, which builds the unit testbench ``dv/jet/unit/fu_jet_seed_tb.sv`` with ``fu_jet_seed``, its merge tree and cone units and the bound seed checker, at REGIONS 18, KEPT 8 and at REGIONS 6, KEPT 4. The stores are modelled by arrays that answer a read one cycle later and, as the seed copies do with the macros, give random data in the cycle after a cycle without a read. Every event is written to its bank three cycles before its start, starts keep the 63-cycle spacing, and the banks of running events are never written.
+``make jet-test-unit`` runs ``dv/jet/unit/run_seed_tb.sh``, which builds the unit testbench ``dv/jet/unit/fu_jet_seed_tb.sv`` with ``fu_jet_seed``, its merge tree and cone units and the bound seed checker, at REGIONS 18, KEPT 8 and at REGIONS 6, KEPT 4. The stores are modelled by arrays that answer a read one cycle later and hold their data. Every event is written to its bank three cycles before its start, starts keep the 63-cycle spacing, and the banks of running events are never written.
 
 A reference written from the datasheet forms the examination order by its head rule and picks the seeds one candidate at a time. It predicts the seed count, the seed positions, the kept total and SEED_LIMIT of every event, and a stand-alone cone unit is checked against the datasheet's cone test for every input. Each build runs seeds 1, 2 and 3 with the directed events and then 300 random events. The directed events are listed below.
 
@@ -347,7 +347,7 @@ File                            Assertions
 =============================== =========================================================================================
 fu_jet_in_checker.sv            Pending set and close condition, the accept and discard pulses, the take of disabled links with the event's ID, the store stage of fu_jet_in_keep and the frame tracker of fu_jet_in_frame
 fu_jet_store_checker.sv         Bank map and kept counts, the clear of the new fill bank at every accept, the carry of a frame marked on ``in_store_clear`` in the cycle after an accept, write targets, bank ownership by events in flight, and the read data of both copies against a model of the words written to each logical bank
-fu_jet_seed_checker.sv          Event strobes, seed buffers held until the next seed_done, reads and counts, a read of every head in the cycle before, one root candidate a cycle, and per merge node the order rule, the head rule and nothing lost or duplicated
+fu_jet_seed_checker.sv          Event strobes, seed buffers held until the next seed_done, reads and counts, one root candidate a cycle, and per merge node the order rule, the head rule and nothing lost or duplicated
 fu_jet_cluster_checker.sv       Event ages, cluster copy reads, lane 0 between passes, the accumulators and the results against the datasheet rules
 fu_jet_sums_checker.sv          Schedule, the CORDIC engine, jet order and the scalar results
 fu_jet_out_checker.sv           Reset, framing, the fixed schedule and the word fields of the result frame

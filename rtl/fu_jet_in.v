@@ -105,15 +105,12 @@ module fu_jet_in #(
   // ---------------------------------------------------------------------------
   reg  [        REGIONS-1:0] word_valid_p1;
   reg  [        REGIONS-1:0] word_header_p1;
-  reg  [        REGIONS-1:0] word_no_header_p1;
-  reg  [        REGIONS-1:0] word_idle_p1;
   reg  [        REGIONS-1:0] word_last_p1;
   reg  [        REGIONS-1:0] word_invalid_p1;
   reg  [FIELD_BUS_WIDTH-1:0] word_field_p1;
   reg  [ TYPE_BUS_WIDTH-1:0] word_type_p1;
 
   wire [        REGIONS-1:0] word_invalid_p0;
-  wire [        REGIONS-1:0] word_header_p0;
 
   // The range test is formed ahead of the register, so one flag is stored in
   // place of the reserved bits.
@@ -131,8 +128,6 @@ module fu_jet_in #(
         | (eta == JET_LOCAL_RESERVED)
         | (phi == JET_LOCAL_RESERVED);
 
-      assign word_header_p0[link] = word[JET_HEADER_BIT];
-
       always @(posedge clk) begin
         word_header_p1[link] <= word[JET_HEADER_BIT];
         word_field_p1[link*FIELD_WIDTH+:FIELD_WIDTH] <= word[FIELD_WIDTH-1:0];
@@ -141,17 +136,11 @@ module fu_jet_in #(
     end
   endgenerate
 
-  // The inverses of a valid word and of a valid header word, copies of their
-  // own for the hold terms of the frame trackers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_valid_p1     <= {REGIONS{1'b0}};
-      word_idle_p1      <= {REGIONS{1'b1}};
-      word_no_header_p1 <= {REGIONS{1'b1}};
+      word_valid_p1 <= {REGIONS{1'b0}};
     end else begin
-      word_valid_p1     <= region_tvalid;
-      word_idle_p1      <= ~region_tvalid;
-      word_no_header_p1 <= ~(region_tvalid & word_header_p0);
+      word_valid_p1 <= region_tvalid;
     end
   end
 
@@ -231,9 +220,7 @@ module fu_jet_in #(
           .frame_take          (frame_take_p1[link]),
           .frame_drop          (frame_drop_p1[link]),
           .word_valid          (word_valid_p1[link]),
-          .word_idle           (word_idle_p1[link]),
           .word_header         (word_header_p1[link]),
-          .word_no_header      (word_no_header_p1[link]),
           .word_last           (word_last_p1[link]),
           .word_invalid        (word_invalid_p1[link]),
           .word_pt             (pt),
@@ -313,7 +300,6 @@ module fu_jet_in #(
   assign frame_take_p1 = {REGIONS{close_take_p1}} & frame_pending & link_match;
 
   reg  [       SINCE_WIDTH-1:0] since_count;
-  reg                           accept_hold;
   reg                           close_reject_p2;
   reg  [JET_EVENT_ID_WIDTH-1:0] close_id_p2;
   reg                           close_capacity_p2;
@@ -330,7 +316,6 @@ module fu_jet_in #(
     if (!rst_n) begin
       since_count     <= SINCE_LIMIT;
       in_accept       <= 1'b0;
-      accept_hold     <= 1'b1;
       close_reject_p2 <= 1'b0;
       in_discard      <= 1'b0;
       in_event_start  <= 1'b0;
@@ -342,7 +327,6 @@ module fu_jet_in #(
         since_count <= since_count + SINCE_ONE;
       end
       in_accept       <= close_accept_p1;
-      accept_hold     <= ~close_accept_p1;
       close_reject_p2 <= close_reject_p1;
       in_discard      <= close_reject_p2;
       in_event_start  <= in_accept;
@@ -352,8 +336,7 @@ module fu_jet_in #(
     end
   end
 
-  // Findings of the frames taken from enabled regions. Only the accept cycle
-  // reads them, and it follows the take, so they load in every cycle.
+  // Findings of the frames taken from enabled regions
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       close_id_p2       <= {JET_EVENT_ID_WIDTH{1'b0}};
@@ -362,7 +345,7 @@ module fu_jet_in #(
       close_order_p2    <= 1'b0;
       close_miscount_p2 <= 1'b0;
       close_flagged_p2  <= 1'b0;
-    end else begin
+    end else if (close_take_p1) begin
       close_id_p2       <= match_id;
       close_capacity_p2 <= |(frame_capacity & region_enable_p2);
       close_range_p2    <= |(frame_range & region_enable_p2);
@@ -429,33 +412,14 @@ module fu_jet_in #(
   // ---------------------------------------------------------------------------
   // The back-end fields and the enable mask are sampled in the accept cycle,
   // before a commit that applies with the same edge.
-  // The fields load with in_accept and hold with accept_hold, its inverted
-  // copy in a flop of its own. The mapper cannot see the two as each other's
-  // inverse, so each field bit maps to one gate rather than to a two-cell
-  // multiplexer.
-  reg  [JET_EVENT_ID_WIDTH-1:0] event_id;
-  reg  [    JET_BANK_WIDTH-1:0] event_bank;
-  reg  [    JET_FLAG_WIDTH-1:0] event_flags;
-  reg  [      JET_PT_WIDTH-1:0] event_seed_pt_min;
-  reg  [ JET_CONE_R2_WIDTH-1:0] event_cone_r2;
-  reg  [      JET_PT_WIDTH-1:0] event_ht_jet_pt_min;
-  reg  [     JET_ETA_WIDTH-1:0] event_ht_eta_max;
-  reg  [           REGIONS-1:0] event_region_enable;
-
-  wire [    JET_FLAG_WIDTH-1:0] close_flags;
-
-  assign close_flags[JET_FLAG_CAPACITY]    = close_capacity_p2;
-  assign close_flags[JET_FLAG_RANGE]       = close_range_p2;
-  assign close_flags[JET_FLAG_FRAMING]     = close_miscount_p2 | framing_seen | framing_discard;
-  assign close_flags[JET_FLAG_DISCARD]     = discard_seen;
-  assign close_flags[JET_FLAG_ORDER]       = close_order_p2;
-  assign close_flags[JET_FLAG_REGION_FLAG] = close_flagged_p2;
-  assign close_flags[JET_FLAG_SEED_LIMIT]  = 1'b0;
-  assign close_flags[JET_FLAG_SATURATE]    = 1'b0;
-
-  // The start cycle adds its framing pulse to the flags
-  wire [JET_FLAG_WIDTH-1:0] start_flags = event_flags
-      | ({JET_FLAG_WIDTH{in_event_start & framing_discard}} & FRAMING_FLAG);
+  reg [JET_EVENT_ID_WIDTH-1:0] event_id;
+  reg [    JET_BANK_WIDTH-1:0] event_bank;
+  reg [    JET_FLAG_WIDTH-1:0] event_flags;
+  reg [      JET_PT_WIDTH-1:0] event_seed_pt_min;
+  reg [ JET_CONE_R2_WIDTH-1:0] event_cone_r2;
+  reg [      JET_PT_WIDTH-1:0] event_ht_jet_pt_min;
+  reg [     JET_ETA_WIDTH-1:0] event_ht_eta_max;
+  reg [           REGIONS-1:0] event_region_enable;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -467,27 +431,29 @@ module fu_jet_in #(
       event_ht_jet_pt_min <= {JET_PT_WIDTH{1'b0}};
       event_ht_eta_max    <= {JET_ETA_WIDTH{1'b0}};
       event_region_enable <= {REGIONS{1'b0}};
-    end else begin
-      event_id <= ({JET_EVENT_ID_WIDTH{in_accept}} & close_id_p2)
-                | ({JET_EVENT_ID_WIDTH{accept_hold}} & event_id);
-      event_bank <= ({JET_BANK_WIDTH{in_accept}} & in_fill_bank)
-                  | ({JET_BANK_WIDTH{accept_hold}} & event_bank);
-      event_flags <= ({JET_FLAG_WIDTH{in_accept}} & close_flags)
-                   | ({JET_FLAG_WIDTH{accept_hold}} & start_flags);
-      event_seed_pt_min <= ({JET_PT_WIDTH{in_accept}} & csr_seed_pt_min)
-                         | ({JET_PT_WIDTH{accept_hold}} & event_seed_pt_min);
-      event_cone_r2 <= ({JET_CONE_R2_WIDTH{in_accept}} & csr_cone_r2)
-                     | ({JET_CONE_R2_WIDTH{accept_hold}} & event_cone_r2);
-      event_ht_jet_pt_min <= ({JET_PT_WIDTH{in_accept}} & csr_ht_jet_pt_min)
-                           | ({JET_PT_WIDTH{accept_hold}} & event_ht_jet_pt_min);
-      event_ht_eta_max <= ({JET_ETA_WIDTH{in_accept}} & csr_ht_eta_max)
-                        | ({JET_ETA_WIDTH{accept_hold}} & event_ht_eta_max);
-      event_region_enable <= ({REGIONS{in_accept}} & csr_region_enable)
-                           | ({REGIONS{accept_hold}} & event_region_enable);
+    end else if (in_accept) begin
+      event_id                          <= close_id_p2;
+      event_bank                        <= in_fill_bank;
+      event_flags[JET_FLAG_CAPACITY]    <= close_capacity_p2;
+      event_flags[JET_FLAG_RANGE]       <= close_range_p2;
+      event_flags[JET_FLAG_FRAMING]     <= close_miscount_p2 | framing_seen | framing_discard;
+      event_flags[JET_FLAG_DISCARD]     <= discard_seen;
+      event_flags[JET_FLAG_ORDER]       <= close_order_p2;
+      event_flags[JET_FLAG_REGION_FLAG] <= close_flagged_p2;
+      event_flags[JET_FLAG_SEED_LIMIT]  <= 1'b0;
+      event_flags[JET_FLAG_SATURATE]    <= 1'b0;
+      event_seed_pt_min                 <= csr_seed_pt_min;
+      event_cone_r2                     <= csr_cone_r2;
+      event_ht_jet_pt_min               <= csr_ht_jet_pt_min;
+      event_ht_eta_max                  <= csr_ht_eta_max;
+      event_region_enable               <= csr_region_enable;
+    end else if (in_event_start) begin
+      event_flags[JET_FLAG_FRAMING] <= event_flags[JET_FLAG_FRAMING] | framing_discard;
     end
   end
 
-  wire [JET_FLAG_WIDTH-1:0] event_flags_now = start_flags;
+  wire [JET_FLAG_WIDTH-1:0] event_flags_now = event_flags
+      | ({JET_FLAG_WIDTH{in_event_start & framing_discard}} & FRAMING_FLAG);
 
   assign in_event_descriptor[JET_DESC_ID_LSB+:JET_EVENT_ID_WIDTH] = event_id;
   assign in_event_descriptor[JET_DESC_BANK_LSB+:JET_BANK_WIDTH] = event_bank;

@@ -14,9 +14,7 @@ module fu_jet_in_frame #(
     frame_take,
     frame_drop,
     word_valid,
-    word_idle,
     word_header,
-    word_no_header,
     word_last,
     word_invalid,
     word_pt,
@@ -57,9 +55,7 @@ module fu_jet_in_frame #(
   input wire frame_take;
   input wire frame_drop;
   input wire word_valid;
-  input wire word_idle;
   input wire word_header;
-  input wire word_no_header;
   input wire word_last;
   input wire word_invalid;
   input wire [JET_PT_WIDTH-1:0] word_pt;
@@ -110,7 +106,6 @@ module fu_jet_in_frame #(
   reg [JET_COUNT_WIDTH-1:0] remaining;
   reg excess;
   reg [JET_PT_WIDTH-1:0] previous_pt;
-  reg previous_none;
 
   // A close or an older-ID discard takes the pending frame with the same edge
   // that frames this word, so the word sees the link without a frame.
@@ -120,20 +115,13 @@ module fu_jet_in_frame #(
   wire header = word_valid & word_header & ~frame_flush;
   wire object = word_valid & ~word_header & still_open;
   wire full = (accepted == ACCEPTED_LIMIT);
-  wire rising = ~previous_none & pt_above(word_pt, previous_pt);
+  wire rising = pt_above(word_pt, previous_pt);
   wire remaining_zero = (remaining == {JET_COUNT_WIDTH{1'b0}});
   wire object_miscount = excess | (remaining != REMAINING_ONE);
   wire header_miscount = (word_count != {JET_COUNT_WIDTH{1'b0}});
 
   assign frame_start = header;
-  // The ID holds with its own term, from a flop that registers the inverse
-  // of a valid header word. The mapper cannot see it as the inverse of the
-  // load term, so each ID bit maps to one gate rather than to a two-cell
-  // multiplexer.
-  wire id_hold = word_no_header | frame_flush;
-
-  assign frame_next_id = ({JET_EVENT_ID_WIDTH{header}} & word_pt)
-                       | ({JET_EVENT_ID_WIDTH{id_hold}} & frame_id);
+  assign frame_next_id = header ? word_pt : frame_id;
   assign frame_continue = ~header & (still_open | still_pending);
   assign frame_keep = object & ~word_invalid & ~full;
   // A header on a frame that is dropped for age in the same cycle is a framing
@@ -192,25 +180,14 @@ module fu_jet_in_frame #(
     end
   end
 
-  // The first candidate of a frame has no predecessor, so the header marks
-  // that none is held and no first word can rise. Between a header and an
-  // object of its frame every valid word is an object of that frame, so the
-  // pT is taken from every valid word. It holds with word_idle, the inverse of
-  // word_valid in a flop of its own, which the mapper cannot see as the
-  // inverse of the load term, so each bit maps to one gate rather than to a
-  // two-cell multiplexer.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      previous_none <= 1'b1;
-    end else if (header) begin
-      previous_none <= 1'b1;
-    end else if (object) begin
-      previous_none <= 1'b0;
-    end
-  end
-
+  // The first candidate of a frame has no predecessor, so the header loads the
+  // largest pT and no first word can rise above it.
   always @(posedge clk) begin
-    previous_pt <= ({JET_PT_WIDTH{word_valid}} & word_pt) | ({JET_PT_WIDTH{word_idle}} & previous_pt);
+    if (header) begin
+      previous_pt <= {JET_PT_WIDTH{1'b1}};
+    end else if (object) begin
+      previous_pt <= word_pt;
+    end
   end
 
 endmodule

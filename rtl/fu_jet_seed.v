@@ -79,7 +79,6 @@ module fu_jet_seed #(
   localparam [JET_SEED_INDEX_WIDTH-1:0] SEED_LIMIT_COUNT = JET_SEEDS;
   localparam [JET_SEED_INDEX_WIDTH-1:0] SEED_ONE = 1;
   localparam [JET_KEPT_COUNT_WIDTH-1:0] KEPT_COUNT_ONE = 1;
-  localparam [JET_POSITION_WIDTH-1:0] POSITION_ONE = 1;
 
   generate
     if (READ_PHASE < 1 || LAST_DECISION_PHASE >= RESULT_PHASE || DONE_WAIT < 1
@@ -97,37 +96,16 @@ module fu_jet_seed #(
   reg start_follow_q;
   reg [DONE_WAIT_WIDTH-1:0] done_wait_q;
 
-  // The strobes that load the kept total, the results and the outputs are
-  // flops, each with an inverted copy for its hold term. The library has no
-  // flop with a load enable, and a hold term that the mapper cannot see as
-  // the inverse of the load term lets each held bit map to one gate rather
-  // than to a two-cell multiplexer.
-  reg start_hold_q;
-  reg result_capture_q;
-  reg result_hold_q;
-  reg output_load_q;
-  reg output_hold_q;
-
-  wire result_capture = result_capture_q;
-  wire output_load = output_load_q;
-  wire result_capture_next = ~in_event_start & merge_running_q
-                           & (merge_phase_q == RESULT_PHASE_VALUE - PHASE_ONE);
-  wire output_load_next = result_capture ? (DONE_WAIT_VALUE == DONE_WAIT_LAST)
-                                         : (done_wait_q == DONE_WAIT_LAST + DONE_WAIT_LAST);
+  wire result_capture = merge_running_q & (merge_phase_q == RESULT_PHASE_VALUE);
+  wire output_load = done_wait_q == DONE_WAIT_LAST;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_running_q  <= 1'b0;
-      merge_phase_q    <= {PHASE_WIDTH{1'b0}};
-      start_follow_q   <= 1'b0;
-      start_hold_q     <= 1'b1;
-      result_capture_q <= 1'b0;
-      result_hold_q    <= 1'b1;
+      merge_running_q <= 1'b0;
+      merge_phase_q   <= {PHASE_WIDTH{1'b0}};
+      start_follow_q  <= 1'b0;
     end else begin
-      start_follow_q   <= in_event_start;
-      start_hold_q     <= ~in_event_start;
-      result_capture_q <= result_capture_next;
-      result_hold_q    <= ~result_capture_next;
+      start_follow_q <= in_event_start;
       if (in_event_start) begin
         merge_running_q <= 1'b1;
         merge_phase_q   <= PHASE_ONE;
@@ -143,14 +121,10 @@ module fu_jet_seed #(
   // event hold until then.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_wait_q   <= {DONE_WAIT_WIDTH{1'b0}};
-      output_load_q <= 1'b0;
-      output_hold_q <= 1'b1;
-      seed_done     <= 1'b0;
+      done_wait_q <= {DONE_WAIT_WIDTH{1'b0}};
+      seed_done   <= 1'b0;
     end else begin
-      output_load_q <= output_load_next;
-      output_hold_q <= ~output_load_next;
-      seed_done     <= output_load;
+      seed_done <= output_load;
       if (result_capture) begin
         done_wait_q <= DONE_WAIT_VALUE;
       end else if (done_wait_q != {DONE_WAIT_WIDTH{1'b0}}) begin
@@ -173,10 +147,9 @@ module fu_jet_seed #(
   // ---------------------------------------------------------------------------
   // Region leaves
   // ---------------------------------------------------------------------------
-  // A leaf's head is the store's read data, which the seed copy gives only
-  // in the cycle after a read. The leaf reads its next position in the cycle
-  // its head is popped, so the next candidate is there one cycle later, and
-  // reads its head again in every other cycle of the merge. A leaf whose positions
+  // A leaf's head is the store's read data, which holds while no new read is
+  // made. The leaf reads its next position in the cycle its head is popped,
+  // so the next candidate is there one cycle later. A leaf whose positions
   // are all read and popped stands at the end of its stream. The event's
   // kept counts are final from in_event_start and its bank is not cleared
   // before three more events have been accepted, so the counts are read
@@ -205,9 +178,6 @@ module fu_jet_seed #(
 
       wire leaf_more = merge_running_q & (leaf_position_q != leaf_count);
       wire leaf_read = read_open & leaf_more & (~leaf_real_q | leaf_pop[region]);
-      wire leaf_again = merge_running_q & leaf_real_q & ~leaf_pop[region];
-      wire [JET_POSITION_WIDTH-1:0] leaf_next_position = leaf_position_q[JET_POSITION_WIDTH-1:0];
-      wire [JET_POSITION_WIDTH-1:0] leaf_head_position = leaf_next_position - POSITION_ONE;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -229,9 +199,9 @@ module fu_jet_seed #(
       assign leaf_real[region] = leaf_real_q;
       assign leaf_candidate[region*CANDIDATE_WIDTH+:CANDIDATE_WIDTH] =
           store_seed_data[region*JET_STORE_WIDTH+:CANDIDATE_WIDTH];
-      assign seed_read_enable[region] = leaf_read | leaf_again;
+      assign seed_read_enable[region] = leaf_read;
       assign seed_read_position[region*JET_POSITION_WIDTH+:JET_POSITION_WIDTH] =
-          leaf_again ? leaf_head_position : leaf_next_position;
+          leaf_position_q[JET_POSITION_WIDTH-1:0];
     end
   endgenerate
 
@@ -253,8 +223,9 @@ module fu_jet_seed #(
   end
 
   always @(posedge clk) begin
-    kept_total_q <= ({JET_KEPT_TOTAL_WIDTH{start_follow_q}} & kept_total)
-                  | ({JET_KEPT_TOTAL_WIDTH{start_hold_q}} & kept_total_q);
+    if (start_follow_q) begin
+      kept_total_q <= kept_total;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -495,21 +466,19 @@ module fu_jet_seed #(
   end
 
   always @(posedge clk) begin
-    result_descriptor_q <= ({JET_DESC_WIDTH{result_capture}} & result_descriptor_next)
-                         | ({JET_DESC_WIDTH{result_hold_q}} & result_descriptor_q);
-    result_count_q <= ({JET_SEED_INDEX_WIDTH{result_capture}} & seed_total_q)
-                    | ({JET_SEED_INDEX_WIDTH{result_hold_q}} & result_count_q);
+    if (result_capture) begin
+      result_descriptor_q <= result_descriptor_next;
+      result_count_q      <= seed_total_q;
+    end
   end
 
   always @(posedge clk) begin
-    seed_descriptor <= ({JET_DESC_WIDTH{output_load}} & result_descriptor_q)
-                     | ({JET_DESC_WIDTH{output_hold_q}} & seed_descriptor);
-    seed_count <= ({JET_SEED_INDEX_WIDTH{output_load}} & result_count_q)
-                | ({JET_SEED_INDEX_WIDTH{output_hold_q}} & seed_count);
-    seed_eta <= ({SEED_ETA_WIDTH{output_load}} & slot_eta_q[SEED_ETA_WIDTH-1:0])
-              | ({SEED_ETA_WIDTH{output_hold_q}} & seed_eta);
-    seed_phi <= ({SEED_PHI_WIDTH{output_load}} & slot_phi_q[SEED_PHI_WIDTH-1:0])
-              | ({SEED_PHI_WIDTH{output_hold_q}} & seed_phi);
+    if (output_load) begin
+      seed_descriptor <= result_descriptor_q;
+      seed_count      <= result_count_q;
+      seed_eta        <= slot_eta_q[SEED_ETA_WIDTH-1:0];
+      seed_phi        <= slot_phi_q[SEED_PHI_WIDTH-1:0];
+    end
   end
 
 endmodule

@@ -172,14 +172,10 @@ module fu_jet_store #(
 
   wire [JET_STORE_ADDRESS_WIDTH-1:0] write_address = address(write_physical, in_store_position);
 
-  // A seed leaf reads its head again in every cycle until the merge tree pops
-  // it, and the clustering takes each word in the cycle after its read, so
-  // neither copy holds its read data.
   fu_ram_1r1w #(
       .DEPTH        (JET_STORE_DEPTH),
       .WIDTH        (JET_STORE_WIDTH),
-      .ADDRESS_WIDTH(JET_STORE_ADDRESS_WIDTH),
-      .READ_HOLD    (0)
+      .ADDRESS_WIDTH(JET_STORE_ADDRESS_WIDTH)
   ) u_seed_copy (
       .clk          (clk),
       .write_enable (in_store_write),
@@ -190,6 +186,9 @@ module fu_jet_store #(
       .read_data    (store_seed_data)
   );
 
+  // A seed leaf takes its candidate from the read data until the merge tree
+  // pops it, so only the seed copy holds its read data. The clustering takes
+  // each word in the cycle after its read.
   fu_ram_1r1w #(
       .DEPTH        (JET_STORE_DEPTH),
       .WIDTH        (JET_STORE_WIDTH),

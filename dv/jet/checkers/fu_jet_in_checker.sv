@@ -29,7 +29,6 @@ module fu_jet_in_checker #(
     input wire [        JET_EVENT_ID_WIDTH-1:0] match_id,
     input wire                                  close_take_p1,
     input wire                                  in_accept,
-    input wire                                  accept_hold,
     input wire                                  in_event_start,
     input wire [            JET_BANK_WIDTH-1:0] in_fill_bank,
     // Only the bank, kept total and enable mask fields are checked
@@ -151,10 +150,6 @@ module fu_jet_in_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       close_take_p1 |-> ##2 in_event_start || in_discard);
 
-  // The descriptor fields hold with this copy
-  a_accept_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) accept_hold == !in_accept);
-
   a_start_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n) in_accept |=> in_event_start);
 
@@ -242,15 +237,8 @@ module fu_jet_in_frame_checker (
     input wire       frame_keep,
     input wire       frame_continue,
     input wire       word_valid,
-    input wire       word_idle,
-    input wire       word_header,
-    input wire       word_no_header,
     input wire       word_last
 );
-
-  a_hold_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      word_idle == !word_valid && word_no_header == !(word_valid && word_header));
 
   a_one_frame :
   assert property (@(posedge clk) disable iff (!rst_n) !(frame_open && frame_pending));

@@ -21,12 +21,8 @@ module fu_jet_seed_checker #(
     seed_phi,
     merge_running_q,
     merge_phase_q,
-    start_follow_q,
-    start_hold_q,
     result_capture,
-    result_hold_q,
     output_load,
-    output_hold_q,
     done_wait_q,
     event_counts,
     read_open,
@@ -62,7 +58,6 @@ module fu_jet_seed_checker #(
   localparam FIRST_CANDIDATE_PHASE = DONE_PHASE - JET_EVENT_INTERVAL;
   localparam LAST_DECISION_PHASE = FIRST_CANDIDATE_PHASE + JET_SEED_EXAMINE + JET_CONE_LATENCY;
   localparam PHASE_WIDTH = 6;
-  localparam RESULT_PHASE = JET_EVENT_INTERVAL - 1;
   localparam integer STEADY_LAST = FIRST_CANDIDATE_PHASE + JET_SEED_EXAMINE;
   localparam integer DECISION_LAST = LAST_DECISION_PHASE;
   localparam integer FIRST_CANDIDATE = FIRST_CANDIDATE_PHASE;
@@ -88,12 +83,8 @@ module fu_jet_seed_checker #(
   input logic [SEED_PHI_WIDTH-1:0] seed_phi;
   input logic merge_running_q;
   input logic [PHASE_WIDTH-1:0] merge_phase_q;
-  input logic start_follow_q;
-  input logic start_hold_q;
   input logic result_capture;
-  input logic result_hold_q;
   input logic output_load;
-  input logic output_hold_q;
   input logic [3:0] done_wait_q;
   input logic [COUNTS_WIDTH-1:0] event_counts;
   input logic read_open;
@@ -179,17 +170,6 @@ module fu_jet_seed_checker #(
   a_slots_quiet_while_copied :
   assert property (@(posedge clk) disable iff (!rst_n) done_wait_q != 0 |-> !slot_shift && !seed_make);
 
-  // The strobes are decoded a cycle ahead, and their hold terms are copies
-  a_strobes_decoded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_capture == (merge_running_q && merge_phase_q == RESULT_PHASE)
-      && output_load == (done_wait_q == 1));
-
-  a_strobe_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start_hold_q == !start_follow_q && result_hold_q == !result_capture
-      && output_hold_q == !output_load);
-
   a_output_load_once :
   assert property (@(posedge clk) disable iff (!rst_n) output_load |=> !output_load);
 
@@ -228,22 +208,6 @@ module fu_jet_seed_checker #(
       assert property (@(posedge clk) disable iff (!rst_n) leaf_real[region] |-> leaf_valid[region]);
     end
   endgenerate
-
-  // The seed copies give read data only in the cycle after a read, so a
-  // leaf's head in the merge was read in the cycle before.
-  logic [REGIONS-1:0] seed_read_enable_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seed_read_enable_q <= '0;
-    end else begin
-      seed_read_enable_q <= seed_read_enable;
-    end
-  end
-
-  a_head_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      merge_running_q |-> (leaf_real & ~seed_read_enable_q) == '0);
 
   logic [COUNTS_WIDTH-1:0] event_counts_q;
   logic                    counts_settled;

@@ -4,8 +4,7 @@
 // =============================================================================
 // The reference forms the examination order by the head rule and picks the
 // seeds one candidate at a time, as the datasheet states them. The stores
-// are arrays that answer a read one cycle later and, as the seed copies do
-// with the macros, give random data in the cycle after a cycle without one.
+// are arrays that answer a read one cycle later and hold their read data.
 // Every event's bank is written three cycles before its start, the banks
 // of no running event are scribbled on, and starts keep the 63-cycle
 // spacing. Blocking assignments update the reference and the stimulus, and
@@ -128,9 +127,6 @@ module fu_jet_seed_tb #(
       if (seed_read_enable[region]) begin
         store_seed_data[region*JET_STORE_WIDTH+:JET_STORE_WIDTH] <= store_word[region][seed_read_bank]
             [int'(seed_read_position[region*JET_POSITION_WIDTH+:JET_POSITION_WIDTH])];
-      end else begin
-        store_seed_data[region*JET_STORE_WIDTH+:JET_STORE_WIDTH] <=
-            JET_STORE_WIDTH'({$urandom(), $urandom()});
       end
     end
   end

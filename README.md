@@ -224,12 +224,12 @@ Jet and missing-energy engine:
 | Latency from last input word to last output word | 196 cycles on every event | one value, at most 200 | jet-throughput |
 | Jets equal to the textbook iterative seeded cone on the same kept candidates | 100.0% of 2,800 events in six pile-up samples through the RTL, no miss. A denser stress sample outside the target has 34 misses in 300 events, each with SEED_LIMIT flagged | at least 99% of events | jet-accuracy |
 | MET and MHT within 1 GeV or 1%, angles within 1 degree at 10 GeV or more, against the NumPy float model | 100.0% of 2,800 events, no miss, largest differences 0.18 GeV and 0.29 degrees | at least 99% of events | jet-accuracy |
-| Synthesized cells, flattened, macros excluded | 80,754. Missed | under 65,000 | jet-synth |
-| Flip-flops, flattened | 9,806 | under 14,000 | jet-synth |
-| Cells with unit boundaries kept, against the plan's budgets | 84,664: fu_jet_cluster 41,769 (27,000), fu_jet_in 15,523 (12,000), fu_jet_seed 12,335 (10,000), 18 x fu_jet_store 3,420 (1,000 with the top), fu_jet_sums 5,875 (6,000), fu_jet_csr 4,423 (4,500), fu_jet_out 1,299 (1,500) | not judged | jet-synth |
-| Worst setup slack at 425 MHz, slow corner, before layout | +338.5 ps | 0 or more | jet-synth |
+| Synthesized cells, flattened, macros excluded | 83,477. Missed | under 65,000 | jet-synth |
+| Flip-flops, flattened | 10,461 | under 14,000 | jet-synth |
+| Cells with unit boundaries kept, against the plan's budgets | 88,039: fu_jet_cluster 41,396 (27,000), fu_jet_in 15,940 (12,000), fu_jet_seed 12,882 (10,000), 18 x fu_jet_store 6,444 (1,000 with the top), fu_jet_sums 5,540 (6,000), fu_jet_csr 4,518 (4,500), fu_jet_out 1,299 (1,500) | not judged | jet-synth |
+| Worst setup slack at 425 MHz, slow corner, before layout | +386.9 ps | 0 or more | jet-synth |
 | RAM macros | 36 fakeregfile_32x46 | | jet-synth |
-| Cells of the reduced build (REGIONS 6, KEPT 4) in the layout flow's synthesis, macros excluded | 42,441, of which 5,864 flip-flops, and 12 macros, measured before the third area attempt and not run since. Missed | under 35,000 | jet-pnr-synth |
+| Cells of the reduced build (REGIONS 6, KEPT 4) in the layout flow's synthesis, macros excluded | 42,441, of which 5,864 flip-flops, and 12 macros. Missed | under 35,000 | jet-pnr-synth |
 | Layout of the reduced build (REGIONS 6, KEPT 4) | not run | every net routed, no violation, no negative slack | jet-pnr |
 | Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 1,253 lines, 100.0% of 528 branch arms, all 74 cover points hit | 90% | jet-coverage |
 | Formal proofs and covers | 18 of 18 pass: bank ownership and kept-count clear unbounded at 2 and 3 regions with the accept spacing they rest on, output framing, merge node order with and without its head register, seed tree refill and descriptor hold at 18 and 3 regions, staging and commit, 6 cover runs | | jet-formal |
@@ -274,7 +274,7 @@ Vertex finder:
 
 Jet and missing-energy engine:
 
-* The cell target is missed after three attempts. The first full build gave 87,141 cells flattened. The second took an octant table for the cosine and sine, dropped the read hold of the stores' cluster copies and shortened the hold of fu_jet_sums' outputs, and gave 84,061 against 65,000. The third dropped the read hold of the seed copies too, with the seed leaves reading an unpopped head again, and gave the held results and outputs of fu_jet_seed and the held fields of fu_jet_in hold terms from flops of their own. It gave 80,754. Flip-flops (9,806) and timing before layout meet their targets. The building blocks that the plan's budget rests on come out larger when synthesized alone here: a cone unit 689 cells against 580, a table port 822 against 600 and a registered 16 x 16 multiply 1,594 against 1,200. fu_jet_cluster, which holds 30 cone units, six multiplies and the table ports, takes 41,769 cells against 27,000, and fu_jet_in, fu_jet_seed and the stores are over their budgets too, as the results list. Each bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library, and bits remain whose load is decided in the cycle and so cannot take a hold term from a flop, among them the 253 bits of the seed slots and the 246 of the merge tree heads. Carry chains written out by hand for the adds of fu_jet_in_keep, the modular comparisons of the newest-ID tree and the counters of fu_jet_csr were tried and came out larger, because the mapper restructures them for delay.
+* The cell target is missed after two attempts. The first full build gave 87,141 cells flattened. The second took an octant table for the cosine and sine, dropped the read hold of the stores' cluster copies and shortened the hold of fu_jet_sums' outputs, and gave 84,061 against 65,000. Flip-flops (10,461) and timing before layout meet their targets. The building blocks that the plan's budget rests on come out larger when synthesized alone here: a cone unit 689 cells against 580, a table port 822 against 600 and a registered 16 x 16 multiply 1,594 against 1,200. fu_jet_cluster, which holds 30 cone units, six multiplies and the table ports, takes 41,396 cells against 27,000, and fu_jet_in, fu_jet_seed and the stores are over their budgets too, as the results list. Each bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library, and the units hold about 3,000 such bits.
 * The reduced build misses its size for the layout. The layout flow's synthesis of REGIONS 6, KEPT 4 gives 42,441 cells against 35,000 (``make jet-pnr-synth``). The same synthesis step run by hand at smaller sizes gave 37,394 cells at REGIONS 3 and 35,522 at REGIONS 2, the smallest legal size, both with KEPT 4 and macros excluded. About 32,000 cells do not scale with REGIONS, among them the cluster lane with its ten cone units and multiplies, fu_jet_sums, fu_jet_csr and fu_jet_out, so no legal size meets the figure with this RTL. At REGIONS 2, KEPT 4 ten tests of the suite cannot apply.
 * ``make jet-pnr`` has not run, so the clock target after layout at the reduced size is not measured. The layout needs the machine to itself at the start of a session, and the correlator's and then the vertex finder's layouts had it. At 42,441 cells the reduced build is near the size at which the correlator's layout did not finish detailed routing in 20 GB.
 * Formal proofs cover the store bank ownership and kept-count clear of fu_jet_in with fu_jet_store at 2 and 3 regions, the output framing of fu_jet_out, one merge node of the seed tree, the refill of every node of the seed tree and the hold of the event descriptor at 18 and 3 regions, and the staging rule of fu_jet_csr. The readers' use of the banks, the stored words, the order of the seed tree as a whole, fu_jet_cluster, fu_jet_sums, the RAM macro path and the register reads, sticky bits and counters are checked in simulation only.
