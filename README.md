@@ -6,7 +6,7 @@ Fusilier-PF is a set of fixed-latency trigger blocks for a collider trigger ASIC
 |---|---|---|
 | Particle-flow and PUPPI correlator | fu_top | Complete at the full and the reduced size. Every target is met, the layout unit by unit at the reduced size, and the synthesized netlist of the reduced fu_top passes the gate-level run (see the known issues) |
 | Vertex finder | fu_vtx_top | Complete. Every target is met, the layout at the reduced size of 4 track links (see the known issues) |
-| Jet and missing-energy engine | fu_jet_top | Built and tested at the full and the reduced size. It misses its cell target and its reduced-build size, and has no layout yet (see the known issues) |
+| Jet and missing-energy engine | fu_jet_top | Built and tested at the full and the reduced size, laid out unit by unit at the reduced size. It misses its cell target and its reduced-build size (see the known issues) |
 
 The correlator works on one detector region. It takes tracks, hadronic clusters, EM clusters, muons and a vertex word on five valid-only AXI4-Stream links, and emits up to 32 PUPPI-weighted candidates per event, sorted by pT, on one AXI4-Stream output. It accepts an event every 63 cycles at 425 MHz and emits each one 296 cycles after its last input word.
 
@@ -230,7 +230,9 @@ Jet and missing-energy engine:
 | Worst setup slack at 425 MHz, slow corner, before layout | +386.9 ps | 0 or more | jet-synth |
 | RAM macros | 36 fakeregfile_32x46 | | jet-synth |
 | Cells of the reduced build (REGIONS 6, KEPT 4) in the layout flow's synthesis, macros excluded | 42,441, of which 5,864 flip-flops, and 12 macros. Missed | under 35,000 | jet-pnr-synth |
-| Layout of the reduced build (REGIONS 6, KEPT 4) | not run | every net routed, no violation, no negative slack | jet-pnr |
+| Layouts of the units of the reduced build (REGIONS 6, KEPT 4), each alone, with cells of the flow's synthesis (macros excluded) | all pass. fu_jet_cluster 18,770 cells, fu_jet_seed 9,506, fu_jet_in 5,587, fu_jet_sums 5,528, fu_jet_csr 2,741, fu_jet_out 1,514, one fu_jet_store 355 and 2 macros. Every signal net routed, 0 router DRC violations in each | every net routed, no violation | jet-pnr |
+| Slack of those layouts at 425 MHz, worst over the units, slow (WC) and fast (BC) corners | setup +207.20 ps WC and +749.30 ps BC (fu_jet_seed), hold +32.28 ps WC (fu_jet_csr) and +24.34 ps BC (fu_jet_seed) | 0 or more | jet-pnr |
+| Slack of their paths to the output ports with clear and preset arcs timed, worst over the units | setup +90.41 ps WC and +671.28 ps BC, both in fu_jet_cluster on a path from the rst_n port through a flop's clear, hold +247.51 ps WC (fu_jet_sums) and +214.21 ps BC (fu_jet_out) | 0 or more | jet-pnr |
 | Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 1,253 lines, 100.0% of 528 branch arms, all 74 cover points hit | 90% | jet-coverage |
 | Formal proofs and covers | 18 of 18 pass: bank ownership and kept-count clear unbounded at 2 and 3 regions with the accept spacing they rest on, output framing, merge node order with and without its head register, seed tree refill and descriptor hold at 18 and 3 regions, staging and commit, 6 cover runs | | jet-formal |
 | Mutants | 33 killed (24 by bound assertions, 7 by the model check, 2 by the watchdog), 0 survived, 0 not run | every mutant killed or proved equivalent, at most two waived | jet-mutants |
@@ -274,9 +276,9 @@ Vertex finder:
 
 Jet and missing-energy engine:
 
-* The cell target is missed after two attempts. The first full build gave 87,141 cells flattened. The second took an octant table for the cosine and sine, dropped the read hold of the stores' cluster copies and shortened the hold of fu_jet_sums' outputs, and gave 84,061 against 65,000. Flip-flops (10,461) and timing before layout meet their targets. The building blocks that the plan's budget rests on come out larger when synthesized alone here: a cone unit 689 cells against 580, a table port 822 against 600 and a registered 16 x 16 multiply 1,594 against 1,200. fu_jet_cluster, which holds 30 cone units, six multiplies and the table ports, takes 41,396 cells against 27,000, and fu_jet_in, fu_jet_seed and the stores are over their budgets too, as the results list. Each bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library, and the units hold about 3,000 such bits.
-* The reduced build misses its size for the layout. The layout flow's synthesis of REGIONS 6, KEPT 4 gives 42,441 cells against 35,000 (``make jet-pnr-synth``). The same synthesis step run by hand at smaller sizes gave 37,394 cells at REGIONS 3 and 35,522 at REGIONS 2, the smallest legal size, both with KEPT 4 and macros excluded. About 32,000 cells do not scale with REGIONS, among them the cluster lane with its ten cone units and multiplies, fu_jet_sums, fu_jet_csr and fu_jet_out, so no legal size meets the figure with this RTL. At REGIONS 2, KEPT 4 ten tests of the suite cannot apply.
-* ``make jet-pnr`` has not run, so the clock target after layout at the reduced size is not measured. The layout needs the machine to itself at the start of a session, and the correlator's and then the vertex finder's layouts had it. At 42,441 cells the reduced build is near the size at which the correlator's layout did not finish detailed routing in 20 GB.
+* The cell target is missed after two attempts. The first full build gave 87,141 cells flattened. The second took an octant table for the cosine and sine, dropped the read hold of the stores' cluster copies and shortened the hold of fu_jet_sums' outputs, and gave 84,061 against 65,000. Flip-flops (10,461) and timing before layout meet their targets. The building blocks that the plan's budget rests on come out larger when synthesized alone here: a cone unit 689 cells against 580, a table port 822 against 600 and a registered 16 x 16 multiply 1,594 against 1,200. fu_jet_cluster, which holds 30 cone units, six multiplies and the table ports, takes 41,396 cells against 27,000, and fu_jet_in, fu_jet_seed and the stores are over their budgets too, as the results list. Each bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library, and the units hold about 3,000 such bits. Dropping the read hold of the stores' seed copies as well would save about 3,000 cells, but the seed leaves must then read an unpopped head again in every cycle, and the read position, computed from the leaf state in the same cycle, missed the output budget of the fu_jet_seed unit layout by 114.95 ps at the slow corner, so that change is not in the RTL.
+* The reduced build misses its size for a whole layout. The layout flow's synthesis of REGIONS 6, KEPT 4 gives 42,441 cells against 35,000 (``make jet-pnr-synth``), past the 40,000 at which the requirements allow a layout unit by unit, which ``make jet-pnr`` runs. The same synthesis step run by hand at smaller sizes gave 37,394 cells at REGIONS 3 and 35,522 at REGIONS 2, the smallest legal size, both with KEPT 4 and macros excluded. About 32,000 cells do not scale with REGIONS, among them the cluster lane with its ten cone units and multiplies, fu_jet_sums, fu_jet_csr and fu_jet_out, so no legal size meets the figure with this RTL. At REGIONS 2, KEPT 4 ten tests of the suite cannot apply.
+* The jet engine is laid out unit by unit, as the correlator is, with the same limits: a path between units is checked as two halves against the port budgets, and the reset net of the top is not built. The smallest setup slack of any jet unit, +90.41 ps at the slow corner, is on a path from the rst_n port through a flop's clear in fu_jet_cluster to an output, with the SDC's input budget on rst_n, where the top drives that clear from the synchronizer's flop.
 * Formal proofs cover the store bank ownership and kept-count clear of fu_jet_in with fu_jet_store at 2 and 3 regions, the output framing of fu_jet_out, one merge node of the seed tree, the refill of every node of the seed tree and the hold of the event descriptor at 18 and 3 regions, and the staging rule of fu_jet_csr. The readers' use of the banks, the stored words, the order of the seed tree as a whole, fu_jet_cluster, fu_jet_sums, the RAM macro path and the register reads, sticky bits and counters are checked in simulation only.
 * The mutant draw has no per-unit minimum. fu_jet_store got its three rows from a later draw limited to that unit, and they are blunt faults of the bank map, the carry and the kept counts. The write bank chosen during a carry and the index of the carried count have no row. The store checker's carry and read-data assertions trust fu_jet_in's carry marker, so a spanning frame that is never marked is left to the bank checker.
 * Verilator 5.052 samples ``$past``, ``$stable``, ``$changed``, ``$rose`` and ``$fell`` wrongly for a signal declared inside a generate block, and does the same for such a signal in a plain antecedent of ``|=>``. When several generate blocks of one instance declare a signal of that name, all of them read the past value of the first block, such as g_region[0], so the property fails or passes falsely in every other block. Hierarchical names are not the cause. Module-level signals, checker ports, module-level vectors indexed by the genvar, hierarchical names written out in the property, ``|->``, the consequent of ``|=>``, ``##`` sequences and registered copies compared with ``|->`` are sampled correctly. The bank checker of the jet engine compares registered copies for this reason. All 152 properties that use these operators were examined, in the bound checkers of the three blocks and in the SVA forms of the proofs that their testbenches bind. None uses the faulty form, so none was rewritten. The coverage modules and the unit testbenches use none of these operators. No lint enforces the rule on new properties.
