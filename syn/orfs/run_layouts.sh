@@ -81,7 +81,9 @@ units() {
     "$root/rtl/$top.v" | sort -u)
   [ -n "$found" ] || fail "no unit instances found in rtl/$top.v"
   for unit in "$@" $found; do
-    [ -f "$root/rtl/$unit.v" ] && echo "$found" | grep -q -x "$unit" && echo "$unit"
+    if [ -f "$root/rtl/$unit.v" ] && echo "$found" | grep -q -x "$unit"; then
+      echo "$unit"
+    fi
   done | awk '!seen[$0]++'
 }
 
@@ -94,19 +96,24 @@ layouts=()
 for block in "${blocks[@]}"; do
   case "$block" in
     correlator)
-      read -r -a pairs < <(reduced_pairs syn/reduced.mk FU_REDUCED_PARAMS)
-      for unit in $(units fu_top fu_puppi fu_csr fu_link fu_sort fu_in fu_esum fu_pv fu_out); do
-        layouts+=("correlator|$unit|syn/orfs/config.mk|$unit|$(unit_params $unit fu_top "${pairs[@]}")")
+      line=$(reduced_pairs syn/reduced.mk FU_REDUCED_PARAMS)
+      read -r -a pairs <<<"$line"
+      list=$(units fu_top fu_puppi fu_csr fu_link fu_sort fu_in fu_esum fu_pv fu_out)
+      for unit in $list; do
+        params=$(unit_params "$unit" fu_top "${pairs[@]}")
+        layouts+=("correlator|$unit|syn/orfs/config.mk|$unit|$params")
       done
       ;;
     vtx)
       layouts+=("vtx|fu_vtx_top|syn/orfs/vtx_config.mk|-|")
       ;;
     jet)
-      read -r -a pairs < <(reduced_pairs syn/jet_reduced.mk FU_JET_REDUCED_PARAMS)
-      for unit in $(units fu_jet_top fu_jet_cluster fu_jet_in fu_jet_seed fu_jet_sums fu_jet_csr fu_jet_out \
-        fu_jet_store); do
-        layouts+=("jet|$unit|syn/orfs/jet_config.mk|$unit|$(unit_params $unit fu_jet_top "${pairs[@]}")")
+      line=$(reduced_pairs syn/jet_reduced.mk FU_JET_REDUCED_PARAMS)
+      read -r -a pairs <<<"$line"
+      list=$(units fu_jet_top fu_jet_cluster fu_jet_in fu_jet_seed fu_jet_sums fu_jet_csr fu_jet_out fu_jet_store)
+      for unit in $list; do
+        params=$(unit_params "$unit" fu_jet_top "${pairs[@]}")
+        layouts+=("jet|$unit|syn/orfs/jet_config.mk|$unit|$params")
       done
       ;;
     *) fail "unknown block $block, expected correlator, vtx or jet" ;;
