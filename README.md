@@ -237,11 +237,11 @@ Jet and missing-energy engine:
 | Formal proofs and covers | 18 of 18 pass: bank ownership and kept-count clear unbounded at 2 and 3 regions with the accept spacing they rest on, output framing, merge node order with and without its head register, seed tree refill and descriptor hold at 18 and 3 regions, staging and commit, 6 cover runs | | jet-formal |
 | Mutants | 33 killed (24 by bound assertions, 7 by the model check, 2 by the watchdog), 0 survived, 0 not run | every mutant killed or proved equivalent, at most two waived | jet-mutants |
 
-``make check`` took 1,297 s on 8 cores in the last run (``.ci/run`` on a clean clone of the RTL and tests of this README, nothing else running), within the 50 minutes it aims at. The mutant runs were the longest steps, 599 s for the vertex finder and 623 s for the jet engine, and ran at the same time as the correlator's. Each mutant's testbench build goes through ccache, which ``.ci/run`` installs, and each mutant's copy is deleted once its outcome is known. The proofs took 52 s of wall time for the correlator, 63 s for the vertex finder and 89 s for the jet engine.
+``make check`` took 1,926 s on 8 cores in the last run (``.ci/run`` on a clean clone of the RTL and tests of this README), within the 50 minutes it aims at. ``make synth`` and a re-read of the layout reports shared the machine for its first 15 minutes. The mutant runs were the longest steps, 914 s for the vertex finder and 898 s for the jet engine, and ran at the same time as the correlator's. Each mutant's testbench build goes through ccache, which ``.ci/run`` installs, and each mutant's copy is deleted once its outcome is known. The proofs took 77 s of wall time for the correlator, 115 s for the vertex finder and 190 s for the jet engine.
 
 ``make pnr`` lays out every block with the stock layout flow, through ``syn/orfs/run_layouts.sh``, from one configuration per block (``syn/orfs/config.mk``, ``syn/orfs/vtx_config.mk`` and ``syn/orfs/jet_config.mk``) and the SDC ``syn/fu_constraints.sdc``, which the three blocks share. The full size of every block is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here, so each block is laid out at a reduced size. Every unit scales with its top's parameters. The vertex finder's reduced build keeps 4 of the 18 track links and every other size, about 17,700 cells in the flow's synthesis, and is laid out whole. The correlator's reduced build is the fu_top of ``syn/reduced.mk``, with TRACKS 8, HADRONIC 6, EM 4, MUONS 2, PAIR_UNITS 2, LINK_LANES 3 and CANDIDATES 8, and the jet engine's is the fu_jet_top of ``syn/jet_reduced.mk``, 6 regions of 4 kept candidates with one cluster lane. Both are still past 40,000 cells (45,029 and 42,441 in the flow's synthesis, ``make pnr-synth`` and ``make jet-pnr-synth``), so they are laid out unit by unit. Each module that the top instantiates from its own file in ``rtl/`` becomes a top of its own, with the values that the reduced build gives the parameters it declares. fu_reset_sync, which every block shares, is laid out once alone and again inside the whole vertex finder. A unit's ports take the SDC's port budgets, a quarter of the period for input and for output delay, so a path between two units is checked as two halves against those budgets and not as one path. The Makefile's lint and reduced suites, the layout configurations and ``make gate`` read the two reduced-build files, so no other file spells the sizes. At the correlator's reduced size an event meets a kept-neutral limit of 4 and 8 candidates, so both truncations occur, and the latency is 296 cycles as at the full size.
 
-The layouts run several at a time, as many as the cores and the memory allow (``FU_PNR_JOBS``, two on 8 cores and 24 GB, each with half the cores), largest first, and the target fails when any layout fails or a report is missing. ``make pnr-correlator``, ``make vtx-pnr`` and ``make jet-pnr`` run one block's layouts. Each layout must route every net with no router DRC violation and meet setup and hold at the slow (WC) and fast (BC) corners, over all paths and over the paths to the output ports with the flops' clear and preset arcs timed. Hold is repaired to a margin of 20 ps (HOLD_SLACK_MARGIN), because without it a routed fu_out once ended at -0.03 ps of hold slack at the slow corner. The register-file macros carry about 200 pins on one long edge. In the correlator's and the jet engine's configurations the macro placer therefore keeps 20 um between macros side by side (MACRO_PLACE_HALO 10 2), standard-cell rows reach to 2 um of a macro, which is the footprint that the RAM wrappers' macro selection counts, and the core is sized at 25% utilization for units that hold mostly macros, such as fu_csr. The vertex finder's configuration keeps the 2 um halo and 40% utilization with which its layout passed. ``make pnr-units`` lays out single correlator units at full size from the same files, with ``FU_PNR_UNIT`` naming the unit.
+The layouts run several at a time, as many as the cores and the memory allow (``FU_PNR_JOBS``, two on 8 cores and 24 GB, each with half the cores), largest first, and the target fails when any layout fails or a report is missing. ``make pnr-correlator``, ``make vtx-pnr`` and ``make jet-pnr`` run one block's layouts. Each layout must route every net with no router DRC violation and meet setup and hold at the slow (WC) and fast (BC) corners, over all paths and over the paths to the output ports with the flops' clear and preset arcs timed. Hold is repaired to a margin of 20 ps (HOLD_SLACK_MARGIN), because without it a routed fu_out once ended at -0.03 ps of hold slack at the slow corner. The register-file macros carry about 200 pins on one long edge. In the correlator's and the jet engine's configurations the macro placer therefore keeps 20 um between macros side by side (MACRO_PLACE_HALO 10 2), standard-cell rows reach to 2 um of a macro, which is the footprint that the RAM wrappers' macro selection counts, and the core is sized at 25% utilization for units that hold mostly macros, such as fu_csr. The vertex finder's configuration keeps the 2 um halo and 40% utilization with which its layout passed. ``make pnr-units`` lays out single correlator units at full size from the same files, with ``FU_PNR_UNIT`` naming the unit. The layouts in the results ran on the RTL and configurations of this README, in four runs of ``syn/orfs/run_layouts.sh`` rather than one ``make pnr``. The correlator's and the jet engine's units ran three at a time with 2 threads each and took 3 hours and 20 minutes, while the vertex finder's layout ran beside them with 2 threads in 5,807 s and other builds shared the 8 cores. fu_reset_sync and the jet engine's fu_jet_store ran alone, the latter after its core was sized for its macros. The runner of this README then read the reports of all 17 layouts again (``run_layouts.sh --check``) and passed. The longest single layouts were fu_jet_cluster (4,798 s) and fu_csr (4,954 s, 9.9 GB at most with 2 threads).
 
 The cell totals that are judged come from the flattened synthesis, which optimizes across unit boundaries as the layout flow does. The run that keeps unit boundaries gives the per-unit split and the timing. Its timing uses an ideal clock and no wire load, and leaves out the unbuffered reset net. Cell counts of one RTL vary by a few percent between synthesis runs.
 
@@ -252,6 +252,7 @@ The correlator's accuracy figure depends on the logistic table that software pro
 Correlator:
 
 * The correlator is laid out unit by unit, not whole. A path from one unit to another is checked as two halves, each against the SDC's port budget of a quarter of the period, and the net from the reset synchronizer to the units' flops is not built, so its buffering and the recovery and removal of the whole tree are not timed. The whole reduced fu_top was not laid out again with the present floorplan. Its earlier layouts had the register files packed 4 um apart, a channel without rows for the pins of a macro's long edge. Two of them reached detailed routing, and the second had grown to 19.4 GB there when it was stopped. With that floorplan the same build now fails detailed placement (DPL-0036), because the tie cells and buffers of those pins have no legal site.
+* ``make pnr`` as one command from a clean checkout was not run on this RTL. Its 17 layouts ran in four runs of the same runner, as the layout paragraph says, so the run time and peak memory of one ``make pnr`` with its defaults, two layouts at a time with half the cores each, are not measured. The largest layouts peaked at 9.9 GB (fu_csr) and 8.0 GB (the vertex finder) with 2 threads each. The default of two at a time rests on those figures, and their peaks with 4 threads each were not measured.
 * The reduced build takes 45,029 cells in the layout flow's synthesis, past the 40,000 at which the requirements allow a layout unit by unit and more than the 35,000 at which a layout routes in about an hour here. fu_csr (8,825 cells with unit boundaries kept at the reduced size) holds the two configuration banks of the register map whatever the sizes, and fu_in, fu_esum and fu_pv keep most of their logic. At the reduced size the two PUPPI stores are small enough that the RAM wrapper's area rule puts them in flip-flops rather than macros, which adds about 2,700 cells.
 * ``make gate`` runs the layout flow's synthesized netlist of the whole reduced fu_top, before placement, so it has no buffers, hold cells or clock tree of a layout. No routed netlist of the whole top exists, because the layouts take the units one by one. It simulates the netlist in Verilator with the project's models of the sequential cells, ``dv/gate/fu_gate_cells.v``, because the platform's table primitive of the asynchronous set and reset flip-flop gives wrong values in Verilator when one flip-flop feeds another. Those models are checked against the platform's in Icarus on chains of every cell, not on the netlist itself.
 * The synthesis timing is before layout. With wires, clock tree and reset buffering the +695.5 ps slack will shrink. The worst path runs from apb_paddr through the address decode into a fu_csr flip-flop. Every APB output leaves a flip-flop, so no path runs from an APB input to an APB output.
@@ -276,9 +277,9 @@ Vertex finder:
 
 Jet and missing-energy engine:
 
-* The cell target is missed after two attempts. The first full build gave 87,141 cells flattened. The second took an octant table for the cosine and sine, dropped the read hold of the stores' cluster copies and shortened the hold of fu_jet_sums' outputs, and gave 84,061 against 65,000. Flip-flops (10,461) and timing before layout meet their targets. The building blocks that the plan's budget rests on come out larger when synthesized alone here: a cone unit 689 cells against 580, a table port 822 against 600 and a registered 16 x 16 multiply 1,594 against 1,200. fu_jet_cluster, which holds 30 cone units, six multiplies and the table ports, takes 41,396 cells against 27,000, and fu_jet_in, fu_jet_seed and the stores are over their budgets too, as the results list. Each bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library, and the units hold about 3,000 such bits. Dropping the read hold of the stores' seed copies as well would save about 3,000 cells, but the seed leaves must then read an unpopped head again in every cycle, and the read position, computed from the leaf state in the same cycle, missed the output budget of the fu_jet_seed unit layout by 114.95 ps at the slow corner, so that change is not in the RTL.
+* The cell target is missed, so ``make synth``, which synthesizes all three blocks, fails on the jet engine alone. Its last run on this RTL took 23 minutes while the CI run shared the machine and passed the correlator (114,051 cells flattened) and the vertex finder (44,700). The target was missed after two attempts. The first full build gave 87,141 cells flattened. The second took an octant table for the cosine and sine, dropped the read hold of the stores' cluster copies and shortened the hold of fu_jet_sums' outputs, and gave 84,061 against 65,000. Flip-flops (10,461) and timing before layout meet their targets. The building blocks that the plan's budget rests on come out larger when synthesized alone here: a cone unit 689 cells against 580, a table port 822 against 600 and a registered 16 x 16 multiply 1,594 against 1,200. fu_jet_cluster, which holds 30 cone units, six multiplies and the table ports, takes 41,396 cells against 27,000, and fu_jet_in, fu_jet_seed and the stores are over their budgets too, as the results list. Each bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library, and the units hold about 3,000 such bits. Dropping the read hold of the stores' seed copies as well would save about 3,000 cells, but the seed leaves must then read an unpopped head again in every cycle, and the read position, computed from the leaf state in the same cycle, missed the output budget of the fu_jet_seed unit layout by 114.95 ps at the slow corner, so that change is not in the RTL.
 * The reduced build misses its size for a whole layout. The layout flow's synthesis of REGIONS 6, KEPT 4 gives 42,441 cells against 35,000 (``make jet-pnr-synth``), past the 40,000 at which the requirements allow a layout unit by unit, which ``make jet-pnr`` runs. The same synthesis step run by hand at smaller sizes gave 37,394 cells at REGIONS 3 and 35,522 at REGIONS 2, the smallest legal size, both with KEPT 4 and macros excluded. About 32,000 cells do not scale with REGIONS, among them the cluster lane with its ten cone units and multiplies, fu_jet_sums, fu_jet_csr and fu_jet_out, so no legal size meets the figure with this RTL. At REGIONS 2, KEPT 4 ten tests of the suite cannot apply.
-* The jet engine is laid out unit by unit, as the correlator is, with the same limits: a path between units is checked as two halves against the port budgets, and the reset net of the top is not built. The smallest setup slack of any jet unit, +90.41 ps at the slow corner, is on a path from the rst_n port through a flop's clear in fu_jet_cluster to an output, with the SDC's input budget on rst_n, where the top drives that clear from the synchronizer's flop.
+* The jet engine is laid out unit by unit, as the correlator is, and has the same limits. A path between units is checked as two halves against the port budgets, and the reset net of the top is not built. The smallest setup slack of any jet unit, +90.41 ps at the slow corner, is on a path from the rst_n port through a flop's clear in fu_jet_cluster to an output, with the SDC's input budget on rst_n, where the top drives that clear from the synchronizer's flop.
 * Formal proofs cover the store bank ownership and kept-count clear of fu_jet_in with fu_jet_store at 2 and 3 regions, the output framing of fu_jet_out, one merge node of the seed tree, the refill of every node of the seed tree and the hold of the event descriptor at 18 and 3 regions, and the staging rule of fu_jet_csr. The readers' use of the banks, the stored words, the order of the seed tree as a whole, fu_jet_cluster, fu_jet_sums, the RAM macro path and the register reads, sticky bits and counters are checked in simulation only.
 * The mutant draw has no per-unit minimum. fu_jet_store got its three rows from a later draw limited to that unit, and they are blunt faults of the bank map, the carry and the kept counts. The write bank chosen during a carry and the index of the carried count have no row. The store checker's carry and read-data assertions trust fu_jet_in's carry marker, so a spanning frame that is never marked is left to the bank checker.
 * Verilator 5.052 samples ``$past``, ``$stable``, ``$changed``, ``$rose`` and ``$fell`` wrongly for a signal declared inside a generate block, and does the same for such a signal in a plain antecedent of ``|=>``. When several generate blocks of one instance declare a signal of that name, all of them read the past value of the first block, such as g_region[0], so the property fails or passes falsely in every other block. Hierarchical names are not the cause. Module-level signals, checker ports, module-level vectors indexed by the genvar, hierarchical names written out in the property, ``|->``, the consequent of ``|=>``, ``##`` sequences and registered copies compared with ``|->`` are sampled correctly. The bank checker of the jet engine compares registered copies for this reason. All 152 properties that use these operators were examined, in the bound checkers of the three blocks and in the SVA forms of the proofs that their testbenches bind. None uses the faulty form, so none was rewritten. The coverage modules and the unit testbenches use none of these operators. No lint enforces the rule on new properties.
