@@ -106,6 +106,10 @@ summary=$(awk -v drc="$drc_count" -v flow_ws="$flow_setup_ws" -v corners="WC BC"
     if (text !~ /^-?[0-9]+(\.[0-9]+)?$/) { bad = bad " unparsed number " text; return 0 }
     return text + 0
   }
+  function port_line(label, slack, reset_paths, reset_slack) {
+    if (reset_paths == 0) printf "%-28s WNS %.2f ps, no reset path\n", label, slack
+    else printf "%-28s WNS %.2f ps, reset paths %d, WNS %.2f ps\n", label, slack, reset_paths, reset_slack
+  }
   $1 == "parasitics" && NF == 2 { parasitics = $2; next }
   $1 == "signal_nets" && NF == 2 { nets = number($2); next }
   $1 == "routed" && NF == 2 { routed = $2; next }
@@ -156,18 +160,8 @@ summary=$(awk -v drc="$drc_count" -v flow_ws="$flow_setup_ws" -v corners="WC BC"
       slack[1] = number(port_setup[c]); slack[3] = number(port_hold[c])
       slack[2] = (reset_setup_paths[c] == 0 ? 0 : number(reset_setup[c]))
       slack[4] = (reset_hold_paths[c] == 0 ? 0 : number(reset_hold[c]))
-      if (reset_setup_paths[c] == 0) {
-        printf "%-28s WNS %.2f ps, no reset path\n", "output ports setup " c, slack[1]
-      } else {
-        printf "%-28s WNS %.2f ps, reset paths %d, WNS %.2f ps\n", "output ports setup " c, slack[1],
-          reset_setup_paths[c], slack[2]
-      }
-      if (reset_hold_paths[c] == 0) {
-        printf "%-28s WNS %.2f ps, no reset path\n", "output ports hold " c, slack[3]
-      } else {
-        printf "%-28s WNS %.2f ps, reset paths %d, WNS %.2f ps\n", "output ports hold " c, slack[3],
-          reset_hold_paths[c], slack[4]
-      }
+      port_line("output ports setup " c, slack[1], reset_setup_paths[c], slack[2])
+      port_line("output ports hold " c, slack[3], reset_hold_paths[c], slack[4])
       for (k = 1; k <= 4; k++) if (slack[k] < 0) result = "FAIL"
     }
     # The flow reports the worst setup slack over all corners.

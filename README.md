@@ -241,7 +241,7 @@ Jet and missing-energy engine:
 
 ``make pnr`` lays out every block with the stock layout flow, through ``syn/orfs/run_layouts.sh``, from one configuration per block (``syn/orfs/config.mk``, ``syn/orfs/vtx_config.mk`` and ``syn/orfs/jet_config.mk``) and the SDC ``syn/fu_constraints.sdc``, which the three blocks share. The full size of every block is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here, so each block is laid out at a reduced size. Every unit scales with its top's parameters. The vertex finder's reduced build keeps 4 of the 18 track links and every other size, about 17,700 cells in the flow's synthesis, and is laid out whole. The correlator's reduced build is the fu_top of ``syn/reduced.mk``, with TRACKS 8, HADRONIC 6, EM 4, MUONS 2, PAIR_UNITS 2, LINK_LANES 3 and CANDIDATES 8, and the jet engine's is the fu_jet_top of ``syn/jet_reduced.mk``, 6 regions of 4 kept candidates with one cluster lane. Both are still past 40,000 cells (45,029 and 42,441 in the flow's synthesis, ``make pnr-synth`` and ``make jet-pnr-synth``), so they are laid out unit by unit. Each module that the top instantiates from its own file in ``rtl/`` becomes a top of its own, with the values that the reduced build gives the parameters it declares. fu_reset_sync, which every block shares, is laid out once alone and again inside the whole vertex finder. A unit's ports take the SDC's port budgets, a quarter of the period for input and for output delay, so a path between two units is checked as two halves against those budgets and not as one path. The Makefile's lint and reduced suites, the layout configurations and ``make gate`` read the two reduced-build files, so no other file spells the sizes. At the correlator's reduced size an event meets a kept-neutral limit of 4 and 8 candidates, so both truncations occur, and the latency is 296 cycles as at the full size.
 
-The layouts run several at a time, as many as the cores and the memory allow (``FU_PNR_JOBS``, two on 8 cores and 24 GB, each with half the cores), largest first, and the target fails when any layout fails or a report is missing. ``make pnr-correlator``, ``make vtx-pnr`` and ``make jet-pnr`` run one block's layouts. Each layout must route every net with no router DRC violation and meet setup and hold at the slow (WC) and fast (BC) corners, over all paths and over the paths to the output ports with the flops' clear and preset arcs timed. Hold is repaired to a margin of 20 ps (HOLD_SLACK_MARGIN), because without it a routed fu_out once ended at -0.03 ps of hold slack at the slow corner. The register-file macros carry about 200 pins on one long edge. In the correlator's and the jet engine's configurations the macro placer therefore keeps 20 um between macros side by side (MACRO_PLACE_HALO 10 2), standard-cell rows reach to 2 um of a macro, which is the footprint that the RAM wrappers' macro selection counts, and the core is sized at 25% utilization for units that hold mostly macros, such as fu_csr. The vertex finder's configuration keeps the 2 um halo and 40% utilization with which its layout passed. ``make pnr-units`` lays out single correlator units at full size from the same files, with ``FU_PNR_UNIT`` naming the unit. The layouts in the results ran on the RTL and configurations of this README, in four runs of ``syn/orfs/run_layouts.sh`` rather than one ``make pnr``. The correlator's and the jet engine's units ran three at a time with 2 threads each and took 3 hours and 20 minutes, while the vertex finder's layout ran beside them with 2 threads in 5,807 s and other builds shared the 8 cores. fu_reset_sync and the jet engine's fu_jet_store ran alone, the latter after its core was sized for its macros. The runner of this README then read the reports of all 17 layouts again (``run_layouts.sh --check``) and passed. The longest single layouts were fu_jet_cluster (4,798 s) and fu_csr (4,954 s, 9.9 GB at most with 2 threads).
+The layouts run several at a time, as many as the cores and the memory allow (``FU_PNR_JOBS``, two on 8 cores and 24 GB, each with half the cores), largest first, and the target fails when any layout fails or a report is missing. ``make pnr-correlator``, ``make vtx-pnr`` and ``make jet-pnr`` run one block's layouts. Each layout must route every net with no router DRC violation and meet setup and hold at the slow (WC) and fast (BC) corners, over all paths and over the paths to the output ports with the flops' clear and preset arcs timed. Hold is repaired to a margin of 20 ps (HOLD_SLACK_MARGIN), because without it a routed fu_out once ended at -0.03 ps of hold slack at the slow corner. The register-file macros carry about 200 pins on one long edge. In the correlator's and the jet engine's configurations, which share ``syn/orfs/floorplan.mk``, the macro placer therefore keeps 20 um between macros side by side (MACRO_PLACE_HALO 10 2), standard-cell rows reach to 2 um of a macro, which is the footprint that the RAM wrappers' macro selection counts, and the core is sized at 25% utilization for units that hold mostly macros, such as fu_csr. The vertex finder's configuration keeps the 2 um halo and 40% utilization with which its layout passed. ``make pnr-units`` lays out single correlator units at full size from the same files, with ``FU_PNR_UNIT`` naming the unit. The layouts in the results ran on the RTL and configurations of this README, in four runs of ``syn/orfs/run_layouts.sh`` rather than one ``make pnr``. The correlator's and the jet engine's units ran three at a time with 2 threads each and took 3 hours and 20 minutes, while the vertex finder's layout ran beside them with 2 threads in 5,807 s and other builds shared the 8 cores. fu_reset_sync and the jet engine's fu_jet_store ran alone, the latter after its core was sized for its macros. The runner of this README then read the reports of all 17 layouts again (``run_layouts.sh --check``) and passed. The longest single layouts were fu_jet_cluster (4,798 s) and fu_csr (4,954 s, 9.9 GB at most with 2 threads).
 
 The cell totals that are judged come from the flattened synthesis, which optimizes across unit boundaries as the layout flow does. The run that keeps unit boundaries gives the per-unit split and the timing. Its timing uses an ideal clock and no wire load, and leaves out the unbuffered reset net. Cell counts of one RTL vary by a few percent between synthesis runs.
 
