@@ -43,6 +43,7 @@ module fu_gate_reset_host #(
   // ---------------------------------------------------------------------------
   reg     [31:0] expected_config_id;
   integer        cycle;
+  integer        checked_cycles;
   integer        failures;
   integer        unknown_cycles;
   integer        waited;
@@ -50,6 +51,7 @@ module fu_gate_reset_host #(
 
   task check_control;
     begin
+      checked_cycles = checked_cycles + 1;
       if (^control === 1'bx) begin
         unknown_cycles = unknown_cycles + 1;
         if (unknown_cycles <= 10) begin
@@ -66,6 +68,7 @@ module fu_gate_reset_host #(
       $finish;
     end
     failures       = 0;
+    checked_cycles = 0;
     unknown_cycles = 0;
     read_done      = 1'b0;
     rst_n          = 1'b0;
@@ -129,7 +132,7 @@ module fu_gate_reset_host #(
       failures = failures + 1;
     end
     $display("gate reset: %0d cycles checked, %0d control outputs, CONFIG_ID %h, %0d failures",
-             cycle, CONTROL_OUTPUTS, expected_config_id, failures);
+             checked_cycles, CONTROL_OUTPUTS, expected_config_id, failures);
     if (failures == 0) begin
       $display("gate reset: PASS");
     end else begin

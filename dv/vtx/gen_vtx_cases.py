@@ -4,10 +4,13 @@
 # Scenario generator for the vertex finder top-level tests
 # =============================================================================
 #
-# Usage: gen_vtx_cases.py <test> <scenario file>, or gen_vtx_cases.py --list.
-# The test definition is dv/tests/cases/vtx/<test>.ini. Its recipe names one
-# of the builders of recipes_vtx.py, or of the module that its recipes key
-# names, and its seed fixes every random choice.
+# Usage: gen_vtx_cases.py [--track-links N] <test> <scenario file>, or
+# gen_vtx_cases.py --list. The test definition is
+# dv/tests/cases/vtx/<test>.ini. Its recipe names one of the builders of
+# recipes_vtx.py, or of the module that its recipes key names, and its seed
+# fixes every random choice. --track-links gives the TRACK_LINKS of the build
+# (default 18). A test that cannot apply at that size prints "skip: <reason>"
+# and exits with status 3.
 
 import argparse
 import configparser
@@ -22,15 +25,17 @@ CASES = HERE.parent / "tests" / "cases" / "vtx"
 # -----------------------------------------------------------------------------
 # Sizes, timing and registers
 # -----------------------------------------------------------------------------
-TRACK_LINKS    = 18
-LINK_TRACKS    = 48
-OUTPUT_LINKS   = 3
-EVENT_INTERVAL = 63
-LATENCY        = 84
-RESET_CYCLES   = 8
-RELEASE_EDGES  = 2
-TRANSFER       = 3
-CLOCK_STEPS    = 8
+TRACK_LINKS     = 18
+TRACK_LINKS_MIN = 2
+TRACK_LINKS_MAX = 32
+LINK_TRACKS     = 48
+OUTPUT_LINKS    = 3
+EVENT_INTERVAL  = 63
+LATENCY         = 84
+RESET_CYCLES    = 8
+RELEASE_EDGES   = 2
+TRANSFER        = 3
+CLOCK_STEPS     = 8
 
 CONTROL        = 0x000
 STATUS         = 0x004
@@ -58,6 +63,15 @@ READABLE = (CONTROL, STATUS, STICKY, IRQ_ENABLE, EVENT_COUNT, DISCARD_COUNT, CON
             LAST_SUM0, LAST_SUM1, TRACK_SELECT, PT_CAP, WINDOW, VERTEX_MIN_SUM, OUTPUT_MODE,
             TRACK_SELECT + ACTIVE_OFFSET, PT_CAP + ACTIVE_OFFSET, WINDOW + ACTIVE_OFFSET,
             VERTEX_MIN_SUM + ACTIVE_OFFSET, OUTPUT_MODE + ACTIVE_OFFSET)
+
+
+class Skip(Exception):
+    """A test that cannot apply at the size asked for."""
+
+
+def need_links(count, reason):
+    if TRACK_LINKS < count:
+        raise Skip("%s, TRACK_LINKS is %d" % (reason, TRACK_LINKS))
 
 
 # -----------------------------------------------------------------------------
@@ -287,7 +301,13 @@ def read_case(name):
     return dict(parser["case"])
 
 
-def scenario_lines(name):
+def scenario_lines(name, track_links=TRACK_LINKS):
+    global TRACK_LINKS
+    # The recipes take the sizes from this module by name when they are
+    # imported, so the running script stands in for it with its size set
+    # first.
+    TRACK_LINKS = track_links
+    sys.modules.setdefault("gen_vtx_cases", sys.modules[__name__])
     sys.path.insert(0, str(HERE))
     case = read_case(name)
     recipes = importlib.import_module(case.get("recipes", "recipes_vtx")).RECIPES
@@ -309,6 +329,8 @@ def main():
     parser = argparse.ArgumentParser(description="Write the scenario file of one vertex finder test")
     parser.add_argument("test", nargs="?")
     parser.add_argument("output", nargs="?")
+    parser.add_argument("--track-links", type=int, default=TRACK_LINKS,
+                        help="TRACK_LINKS of the build, %d to %d" % (TRACK_LINKS_MIN, TRACK_LINKS_MAX))
     parser.add_argument("--list", action="store_true", help="list the test definitions")
     arguments = parser.parse_args()
     if arguments.list:
@@ -317,7 +339,13 @@ def main():
         return 0
     if not arguments.test or not arguments.output:
         parser.error("give a test name and an output file")
-    lines = scenario_lines(arguments.test)
+    if not TRACK_LINKS_MIN <= arguments.track_links <= TRACK_LINKS_MAX:
+        parser.error("TRACK_LINKS must be %d to %d" % (TRACK_LINKS_MIN, TRACK_LINKS_MAX))
+    try:
+        lines = scenario_lines(arguments.test, arguments.track_links)
+    except Skip as reason:
+        print("skip: %s" % reason)
+        return 3
     output = pathlib.Path(arguments.output)
     output.parent.mkdir(parents=True, exist_ok=True)
     output.write_text("\n".join(lines) + "\n")

@@ -5,7 +5,7 @@
 
 from gen_vtx_cases import (ACTIVE_OFFSET, COMMIT, CONTROL, ENABLE, EVENT_INTERVAL, LAST_EVENT, LAST_SUM0, LAST_SUM1,
                            LAST_VERTEX, LATENCY, LINK_TRACKS, PT_CAP, STATUS, STICKY, STICKY_ALL, TRACK_SELECT,
-                           VERTEX_MIN_SUM, WINDOW, header, track)
+                           VERTEX_MIN_SUM, WINDOW, header, need_links, track)
 from recipes_vtx import distinct_config, peak_event, random_event_links, stage
 
 
@@ -66,6 +66,8 @@ def recipe_enable_set_edge(s):
     rng = s.rng
     s.configure({WINDOW: 2})
     rounds = s.case.get("rounds", "words:0 older:-1 words:-1 words:1 older:-2 older:0 words:0 older:-1").split()
+    if any(item.startswith("words:") for item in rounds):
+        need_links(5, "the words rounds drive links 0 to 4")
     for item in rounds:
         variant, shift = item.split(":")
         shift = int(shift)

@@ -6,7 +6,7 @@
 import pathlib
 import sys
 
-from gen_vtx_cases import LATENCY, LINK_TRACKS, RELEASE_EDGES, RESET_CYCLES, TRACK_LINKS, bin_z0, track
+from gen_vtx_cases import LATENCY, LINK_TRACKS, RELEASE_EDGES, RESET_CYCLES, TRACK_LINKS, Skip, bin_z0, track
 from recipes_vtx import empty_links, random_event_links
 
 HERE = pathlib.Path(__file__).resolve().parent
@@ -61,6 +61,8 @@ def error_events(s, event_id, bins, pts):
 # -----------------------------------------------------------------------------
 def recipe_regs_header(s):
     """The transfers of regs_header.c three cycles apart from the first cycle after reset."""
+    if TRACK_LINKS != 18:
+        raise Skip("regs_header.c is written for TRACK_LINKS 18, TRACK_LINKS is %d" % TRACK_LINKS)
     s.apb_cursor = RESET_CYCLES + RELEASE_EDGES + 2
     expectations = {}
     for line in run_header_program(SOURCE, INCLUDE):

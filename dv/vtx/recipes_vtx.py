@@ -9,14 +9,15 @@ import sys
 from gen_vtx_cases import (ACTIVE_OFFSET, CLOCK_STEPS, COMMIT, CONFIG_ID, CONTROL, DISCARD_COUNT, ENABLE,
                            EVENT_COUNT, EVENT_INTERVAL, IRQ_ENABLE, LAST_EVENT, LAST_SUM0, LAST_SUM1, LAST_VERTEX,
                            LATENCY, LINK_TRACKS, OUTPUT_MODE, PT_CAP, READABLE, RELEASE_EDGES, RESET_CYCLES, STATUS,
-                           STICKY, STICKY_ALL, TRACK_LINKS, TRACK_SELECT, TRANSFER, VERTEX_MIN_SUM, WINDOW, bin_z0,
-                           header, track)
+                           STICKY, STICKY_ALL, TRACK_LINKS, TRACK_SELECT, TRANSFER, VERTEX_MIN_SUM, WINDOW, Skip,
+                           bin_z0, header, need_links, track)
 
 sys.path.append(str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from fu_block_model import id_older, newest_pending_id  # noqa: E402
 
 STAGING = (TRACK_SELECT, PT_CAP, WINDOW, VERTEX_MIN_SUM, OUTPUT_MODE)
+SETTLE_DRAWS = 10000
 STATUS_READS = (STATUS, STICKY, EVENT_COUNT, DISCARD_COUNT, LAST_EVENT, LAST_VERTEX, LAST_SUM0, LAST_SUM1, CONTROL)
 
 
@@ -340,6 +341,7 @@ def recipe_input_errors(s):
 
 def recipe_older_id(s):
     """Pending frames of older IDs, discarded through the newest-ID tree."""
+    need_links(9, "up to nine links end stale frames in one cycle")
     rng = s.rng
     s.configure()
     for index in range(s.parameter("events", 8)):
@@ -404,12 +406,14 @@ def recipe_tree_survivors(s):
         # Draw until the discards settle on one ID. IDs half the space
         # apart never discard each other, and a later replacement could then
         # change the newest ID again.
-        while True:
+        for _ in range(SETTLE_DRAWS):
             identities = [(base + rng.choice(steps)) & 0xFFFF for _ in range(TRACK_LINKS)]
             identities[1] = (identities[0] + steps[1]) & 0xFFFF
             survivors, rounds = settle_pending(identities)
             if len(set(identity for identity in survivors if identity is not None)) == 1:
                 break
+        else:
+            raise Skip("no draw of %d stale IDs settled on one ID in %d tries" % (TRACK_LINKS, SETTLE_DRAWS))
         for link, identity in enumerate(identities):
             s.put(link, stale_cycle, header(identity), 1)
         winner = next(identity for identity in survivors if identity is not None)
@@ -454,6 +458,7 @@ def recipe_status_edges(s):
 
 
 def recipe_replaced_mid_event(s):
+    need_links(8, "up to eight links carry a replaced partial frame")
     rng = s.rng
     s.configure()
     for index in range(s.parameter("events", 10)):

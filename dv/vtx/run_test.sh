@@ -6,6 +6,8 @@
 #
 # Usage: dv/vtx/run_test.sh <test> [build folder]
 # The build folder defaults to build/vtx_tb at the repository root.
+# VTX_TRACK_LINKS sets the TRACK_LINKS of fu_vtx_top (default 18), and a test
+# that cannot apply at that size is reported as SKIP with its reason.
 # VTX_FILELIST names another RTL file list (default rtl/fu_vtx.f),
 # VTX_CHECKERS=0 leaves out the bound checkers of dv/vtx/checkers and the
 # SVA forms of the formal proofs,
@@ -21,6 +23,7 @@ cd "$repository" || exit 2
 test_name=${1:-}
 build=${2:-build/vtx_tb}
 filelist=${VTX_FILELIST:-rtl/fu_vtx.f}
+track_links=${VTX_TRACK_LINKS:-18}
 if [ -z "$test_name" ] && [ "${VTX_BUILD_ONLY:-0}" != 1 ]; then
   echo "usage: $0 <test> [build folder]" >&2
   exit 2
@@ -46,6 +49,7 @@ build_testbench() {
   sources=("$filelist" rtl/include/*.vh "${checkers[@]}" dv/vtx/tb/*.sv dv/vtx/tb/*.svh $rtl_files)
   arguments=(--binary --timing --assert -Wall -Wno-fatal -j "${VTX_BUILD_JOBS:-2}"
     --x-assign unique --x-initial unique
+    +define+FU_VTX_TB_TRACK_LINKS="$track_links"
     -Irtl/include -Idv/vtx/tb -f "$filelist"
     "${checkers[@]}" dv/vtx/tb/fu_vtx_tb_if.sv dv/vtx/tb/fu_vtx_tb_pkg.sv dv/vtx/tb/fu_vtx_tb_logger.sv
     dv/vtx/tb/fu_vtx_tb.sv
@@ -77,10 +81,17 @@ build_testbench() {
 # One test
 # -----------------------------------------------------------------------------
 run_one() {
-  local name=$1 folder="$build/tests/$1" seed emitted discarded expect=()
+  local name=$1 folder="$build/tests/$1" seed emitted discarded status expect=()
   rm -rf "$folder"
   mkdir -p "$folder"
-  if ! python3 dv/vtx/gen_vtx_cases.py "$name" "$folder/scenario.txt" > "$folder/generate.out" 2>&1; then
+  python3 dv/vtx/gen_vtx_cases.py --track-links "$track_links" "$name" "$folder/scenario.txt" \
+    > "$folder/generate.out" 2>&1
+  status=$?
+  if [ $status -eq 3 ]; then
+    echo "SKIP $name: $(grep -E '^skip: ' "$folder/generate.out" | head -n 1 | sed 's/^skip: //')"
+    return 0
+  fi
+  if [ $status -ne 0 ]; then
     tail -n 5 "$folder/generate.out" >&2
     echo "FAIL $name: scenario generation"
     return 1

@@ -182,7 +182,7 @@ task automatic vertex_start(int unsigned seed, mailbox#(fu_vtx_tb_pkg::link_beat
   end
   vertex_host = new(seed * 7 + 307, vertex_bus, actions);
   for (int link = 0; link < TRACK_LINKS; link++) begin
-    automatic logic [4:0] driven = 5'(link);
+    automatic logic [$clog2(TRACK_LINKS)-1:0] driven = $clog2(TRACK_LINKS)'(link);
     fork
       vertex_drivers[driven].run();
     join_none

@@ -2,14 +2,21 @@
 // fu_vtx_tb_pkg.sv
 // Vertex finder testbench types and classes
 // =============================================================================
+`include "fu_vtx_defaults.vh"
+
+// The run scripts build a reduced size by defining this
+`ifndef FU_VTX_TB_TRACK_LINKS
+`define FU_VTX_TB_TRACK_LINKS `FU_VTX_TRACK_LINKS
+`endif
+
 package fu_vtx_tb_pkg;
 
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int TRACK_LINKS = 18;
-  localparam int LINK_TRACKS = 48;
-  localparam int OUTPUT_LINKS = 3;
+  localparam int TRACK_LINKS = `FU_VTX_TB_TRACK_LINKS;
+  localparam int LINK_TRACKS = `FU_VTX_LINK_TRACKS;
+  localparam int OUTPUT_LINKS = `FU_VTX_OUTPUT_LINKS;
 
   // Time steps of one clock cycle
   localparam int unsigned CLOCK_STEPS = 8;
