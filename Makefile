@@ -24,11 +24,13 @@ REDUCED    := $(addprefix -G,$(call name_value,$(FU_REDUCED_PARAMS)))
 .PHONY: lint lint-correlator lint-verilator lint-slang elab elab-correlator test test-correlator test-model
 .PHONY: test-unit test-top test-reduced accuracy accuracy-model throughput coverage coverage-correlator formal
 .PHONY: formal-correlator mutants mutants-correlator synth synth-correlator pnr pnr-correlator pnr-synth
-.PHONY: pnr-units gate
+.PHONY: pnr-units gate gate-correlator
 .PHONY: vtx-lint vtx-elab vtx-test vtx-test-model vtx-test-unit vtx-test-top vtx-two-modes vtx-accuracy
 .PHONY: vtx-accuracy-model vtx-throughput vtx-coverage vtx-formal vtx-mutants vtx-synth vtx-pnr vtx-pnr-synth
+.PHONY: vtx-gate
 .PHONY: jet-lint jet-elab jet-test jet-test-model jet-test-unit jet-test-top jet-test-reduced jet-accuracy
 .PHONY: jet-throughput jet-coverage jet-formal jet-mutants jet-synth jet-pnr jet-pnr-synth
+.PHONY: jet-gate
 
 all: lint elab test
 
@@ -153,7 +155,12 @@ pnr-units:
 	  FU_PNR_UNIT=$$unit bash syn/orfs/run_pnr.sh $(BUILD)/pnr_units || status=1; \
 	done; exit $$status
 
+# Each block's synthesized netlist from the layout flow, after make pnr-synth,
+# make vtx-pnr-synth and make jet-pnr-synth, side by side
 gate:
+	$(MAKE) -k -j3 --output-sync=target gate-correlator vtx-gate jet-gate
+
+gate-correlator:
 	bash dv/gate/run_gate.sh $(BUILD)
 
 # -----------------------------------------------------------------------------
@@ -211,6 +218,9 @@ vtx-pnr:
 
 vtx-pnr-synth:
 	FU_PNR_CONFIG=syn/orfs/vtx_config.mk bash syn/orfs/run_pnr.sh --synth $(BUILD)/vtx_pnr_synth
+
+vtx-gate:
+	bash dv/gate/run_vtx_gate.sh $(BUILD)
 
 # -----------------------------------------------------------------------------
 # Jet and missing-energy engine
@@ -276,6 +286,9 @@ jet-pnr:
 
 jet-pnr-synth:
 	FU_PNR_CONFIG=syn/orfs/jet_config.mk bash syn/orfs/run_pnr.sh --synth $(BUILD)/jet_pnr_synth
+
+jet-gate:
+	bash dv/gate/run_jet_gate.sh $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

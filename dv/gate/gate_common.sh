@@ -115,6 +115,10 @@ gate_reset_checks() {
       fail "reset bench did not force control output $output, see $work/reset_x$output.out"
     grep -q '^gate reset: FAIL$' "$work/reset_x$output.out" ||
       fail "reset check passed with control output $output forced to X, see $work/reset_x$output.out"
+    # A forced APB output also spoils the register read, so the run must
+    # fail on the unknown output itself
+    grep -q '^gate reset: control outputs unknown in [1-9][0-9]* cycles$' "$work/reset_x$output.out" ||
+      fail "reset check did not see control output $output unknown, see $work/reset_x$output.out"
   done
   echo "$block gate: reset check fails with each of the $outputs control outputs forced to X"
 }

@@ -100,8 +100,8 @@ status=$?
 seed=$(awk '$1 == "SEED" { print $2; exit }' "$folder/scenario.txt")
 emitted=$(awk '$1 == "EXPECT_EMITTED" { print $2; exit }' "$folder/scenario.txt")
 discarded=$(awk '$1 == "EXPECT_DISCARDED" { print $2; exit }' "$folder/scenario.txt")
-expect=()
-[ -n "$emitted" ] && expect+=(--expect-emitted "$emitted")
+[[ "$emitted" =~ ^[1-9][0-9]*$ ]] || fail "no EXPECT_EMITTED count in $folder/scenario.txt"
+expect=(--expect-emitted "$emitted")
 [ -n "$discarded" ] && expect+=(--expect-discarded "$discarded")
 "$work/verilator/Vfu_vtx_tb_gate" +scenario="$folder/scenario.txt" +log="$folder/sim.log" \
   +verilator+rand+reset+2 +verilator+seed+"${seed:?}" >"$folder/sim.out" 2>&1 ||
