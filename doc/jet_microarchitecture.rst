@@ -628,9 +628,9 @@ fu_jet_cluster           41,396  2,566      27,000  over
 fu_jet_sums              5,540   765        6,000   within
 fu_jet_out               1,299   59         1,500   within
 fu_jet_csr               4,518   1,236      4,500   over
-18 x fu_jet_store, top   6,467   1,226      1,000   over
-Total, boundaries kept   88,042  10,670     62,000  not judged
-Total, flattened         84,061  10,461     65,000  missed
+18 x fu_jet_store, top   6,462   1,224      1,000   over
+Total, boundaries kept   88,039  10,670     62,000  not judged
+Total, flattened         83,477  10,461     65,000  missed
 ======================== ======= ========== ======= ========================
 
 The worst setup slack of the run with unit boundaries kept is +386.9 ps at the slow corner, from a fu_jet_csr flip-flop through the newest-ID tree of fu_jet_in. The plan's budgets rest on a cone unit of about 580 cells, a 16 x 16 multiply of about 1,200 and a table port of about 600. Synthesized alone here they take 689, 1,594 and 822 (874 for the octant table that returns both values), and the clustering unit holds 30 cone units and six multiplies. Every bit held with a load enable costs a flip-flop and a two-cell multiplexer in this library.
@@ -640,7 +640,7 @@ The layout takes the reduced build of ``syn/jet_reduced.mk`` (REGIONS 6, KEPT 4)
 ================== ======= ========== ====== ======== ===============
 Build              Cells   Flip-flops Macros Target   Result
 ================== ======= ========== ====== ======== ===============
-REGIONS 6, KEPT 4  42,441  5,864      12     35,000   missed
+REGIONS 6, KEPT 4  42,288  5,864      12     35,000   missed
 REGIONS 3, KEPT 4  37,394  4,889      6      35,000   missed
 REGIONS 2, KEPT 4  35,522  4,575      4      35,000   missed
 ================== ======= ========== ====== ======== ===============

@@ -17,7 +17,7 @@ The testbench drops ``rst_n`` before the first edge. The flops hold their power-
 
 The checker ``dv/jet/model/fu_jet_check.py`` replays the log through the bit-exact model ``dv/jet/model/fu_jet_model.py``, which is written from the interface datasheet. It compares every output word in its cycle, every APB read and error response and the irq level with the model. A test passes when every comparison matches and the numbers of emitted and discarded events are those that the test expects.
 
-Bound SystemVerilog checkers in ``dv/jet/checkers`` carry the assertions of every unit and of the top level and run in every test, so an assertion failure fails the test. The testbench stops a test that runs 2,000 cycles past its planned end.
+Bound SystemVerilog checkers in ``dv/jet/checkers`` carry the assertions of every unit and of the top level and run in every test of the RTL, so an assertion failure fails the test. The gate-level run leaves them out (section 3.7). The testbench stops a test that runs 2,000 cycles past its planned end.
 
 Every test runs at the product size (REGIONS 18, KEPT 8) and at the reduced size of the layout (REGIONS 6, KEPT 4). A recipe that cannot apply at a size, for example SEED_LIMIT with fewer than 49 kept candidates, is reported as skipped with its reason.
 
@@ -36,6 +36,7 @@ jet-test-reduced ``dv/jet/run_suite.sh``                        The same tests a
 jet-accuracy     ``dv/jet/accuracy/run_jet_accuracy.sh``        Jet equivalence and sums accuracy (section 6)
 jet-throughput   ``dv/jet/throughput/run_jet_throughput.sh``    10,000 events in one back-to-back stream (section 7)
 jet-coverage     ``dv/coverage/run_coverage.sh jet``            Line, branch and cover point coverage of the top-level tests
+jet-gate         ``dv/gate/run_jet_gate.sh``                    The layout flow's netlist in one test and from X (section 3.7)
 ================ ============================================== ==============================================================
 
 Top-level tests
@@ -256,6 +257,34 @@ The tests below cover the register map, the sticky bits, the interrupt and reset
    * - jet_apb_after_reset
      - APB transfers whose access cycle is just before or after a reset ends
      - A read under way across the first release, and reads and writes whose access cycle is R to R + 4 after eight later resets
+
+Gate-level run
+--------------
+
+``make jet-gate`` runs ``dv/gate/run_jet_gate.sh`` outside CI, after ``make jet-pnr-synth`` has written the layout flow's synthesized netlist of the whole reduced fu_jet_top. Its sizes are REGIONS and KEPT of the ``FU_JET_REDUCED_PARAMS`` line of ``syn/jet_reduced.mk``, which the run reads, so no other file spells them. ``make jet-pnr`` lays the engine out unit by unit, so no routed netlist of the whole top exists, and the run takes the synthesized netlist. ``make gate`` runs it beside the gate-level runs of the other two blocks.
+
+The netlist's fu_jet_top has no parameters. The testbench of ``dv/jet/tb`` therefore takes REGIONS and KEPT as defines, and its parameter overrides are dropped. A port width that differs is only a warning in Verilator and Icarus, so the run reads the widths of ``region_tready`` and ``apb_paddr`` from the netlist and fails when they do not match the sizes and the register map. The bound checkers of ``dv/jet/checkers`` and the SVA forms of the proofs name RTL modules, so the gate build leaves them out. The port monitor and the region drivers' checks of ``region_tready`` are part of the testbench and run as in every other test.
+
+The Verilator run takes ``dv/gate/fu_gate_cells.v`` in place of the platform's sequential cell models, for the reason that ``doc/test_plan.rst`` gives in its gate-level run. The run first compares those models with the platform's in Icarus, as the correlator's run does.
+
+The table below lists the checks and what each must show.
+
+.. list-table:: Gate-level checks
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Pass condition
+   * - Cell models
+     - Both traces complete, every known value equal, at least 47 of 48 outputs known in each sample
+   * - Top-level test
+     - jet_back_to_back_mixed in Verilator with the netlist and the RAM macro models, its scenario generated for the reduced sizes. ``dv/jet/model/fu_jet_check.py`` compares the log with the model, with the numbers of emitted and discarded events that the test expects. A test that cannot apply at those sizes fails the run.
+   * - Reset from X
+     - In Icarus with the platform's models and ``rst_n`` low from time 0, every bit of ``region_tready``, ``jet_tvalid``, ``jet_tlast``, ``apb_pready``, ``apb_pslverr`` and ``irq`` known at every falling edge from the one after the second rising edge on, a CONFIG_ID read that returns the value of the build's sizes, and the check failing with each of them forced to X
+
+The reset bench ``dv/gate/fu_jet_gate_reset_tb.v`` holds every region link idle and takes its clock, ``rst_n`` and APB read from ``dv/gate/fu_gate_reset_host.v``. It holds ``rst_n`` low for eight cycles and checks 200 cycles after the release, with the CONFIG_ID read among them. The expected CONFIG_ID is built from REGIONS, KEPT, the seed count and the examination limit at the field positions of the datasheet's register table. The data outputs are checked only through that read. The bench then runs once for each control output with that output forced to X, and each of these runs must fail on the unknown output.
+
+A missing tool, cell model, macro model or netlist fails the run. So do a sizes line that is missing or holds an item other than REGIONS or KEPT with a count, a size of the include files that cannot be read, a port width that differs and a build that fails. The test fails the run when it cannot apply at the sizes, differs from the model or leaves a report line unparsed. The reset check fails it when the plain run does not print its pass line, or when a forced run does not name its output, does not see it unknown or does not fail.
 
 Seed unit testbench
 ===================

@@ -11,7 +11,7 @@ Every top-level test drives ``fu_top`` from the SystemVerilog testbench in ``dv/
 
 The testbench writes a log of every input word, APB transfer, reset edge, tready change, output word and irq change. The checker ``dv/model/fu_check.py`` replays that log through the bit-exact transaction-level model and compares every output word, every APB read and the irq level in every cycle with the model, so a sticky bit that rises a cycle early or late fails. The model is written from the interface datasheet alone. A test passes when every event and transfer matches and the model saw the number of closes that the test expects.
 
-Bound SystemVerilog checkers in ``dv/checkers`` carry the handshake, FIFO and schedule assertions of every unit, and they run in every test. The hardest units (linker, PUPPI and sorter) also have unit testbenches whose expected values come from the same model, and the RAM wrapper has a random testbench against a behavioral reference.
+Bound SystemVerilog checkers in ``dv/checkers`` carry the handshake, FIFO and schedule assertions of every unit, and they run in every test of the RTL. The gate-level run leaves them out. The hardest units (linker, PUPPI and sorter) also have unit testbenches whose expected values come from the same model, and the RAM wrapper has a random testbench against a behavioral reference.
 
 Power-on window
 ---------------
@@ -255,7 +255,7 @@ Testbench build               30 s
 Gate-level run
 --------------
 
-``make gate`` runs ``dv/gate/run_gate.sh`` outside CI, after ``make pnr-synth`` has written the layout flow's synthesized netlist of the whole reduced fu_top. ``make pnr`` lays the correlator out unit by unit, so no routed netlist of the whole top exists, and the gate run takes the synthesized netlist. It makes three checks, and a missing tool, model, netlist or report line fails it.
+``make gate-correlator`` runs ``dv/gate/run_gate.sh`` outside CI, after ``make pnr-synth`` has written the layout flow's synthesized netlist of the whole reduced fu_top. ``make pnr`` lays the correlator out unit by unit, so no routed netlist of the whole top exists, and the gate run takes the synthesized netlist. It makes three checks, and a missing tool, model, netlist or report line fails it. ``make gate`` runs it beside the gate-level runs of the vertex finder and the jet engine, which their test plans describe. The three runs share the cell-model check and the reset steps of ``dv/gate/gate_common.sh`` and the clock, reset and register read of ``dv/gate/fu_gate_reset_host.v``.
 
 The Verilator run takes ``dv/gate/fu_gate_cells.v`` in place of the platform's sequential cell models. The platform models build in Verilator, but there the table primitive of the asynchronous set and reset flip-flop differs from Icarus when one flip-flop feeds another in the same time step, and the netlist then fails from its first event. ``dv/gate/fu_gate_cell_check.v`` drives chains of three of every flip-flop and latch of the platform's sequential file, in Icarus with the platform's models and in Verilator with the project's. The two traces must agree in every value that the platform's model knows.
 
@@ -268,8 +268,10 @@ Cell models          Both traces complete, every known value equal, at least 47 
 Top-level test       back_to_back_full in Verilator with the netlist and the RAM macro models, checked by the model
 Reset from X         In Icarus with the platform's models and rst_n low from time 0, out_tvalid, out_tlast, apb_pready,
                      apb_pslverr and irq known at every falling edge from the one after the second rising edge on, a
-                     CONFIG_ID read right, and the check failing with each forced to X
+                     CONFIG_ID read right, and the check failing on the unknown output with each forced to X
 ==================== ================================================================================================
+
+The reset check finds a control flop left without reset when the flop holds its value through reset, as a valid or an enabled flop does. A control flop whose next value comes only from flops that are reset takes a known value from the clock that runs during reset, and the check cannot tell it from one that is reset. The Verilator test starts every flop at a random value and sees such a fault only when that value shows at an output.
 
 Unit testbenches
 ================

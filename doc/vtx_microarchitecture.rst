@@ -261,10 +261,10 @@ The figures below were measured by ``make vtx-synth``, which runs ``syn/synth.sh
      - Cells
      - Flip-flops
    * - Flattened, whole block
-     - 44,903
+     - 44,700
      - 7,704
    * - Unit boundaries kept, whole block
-     - 50,819
+     - 50,816
      - 7,818
    * - fu_vtx_hist, 18 instances
      - 23,922

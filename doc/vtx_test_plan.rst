@@ -7,13 +7,13 @@ Fusilier-PF vertex finder test plan
 Verification design
 ===================
 
-Every top-level test drives ``fu_vtx_top`` from the SystemVerilog testbench in ``dv/vtx/tb``. Link drivers play the words of the 18 track links, an APB host runs the test's register transfers and resets, and a logger writes every input word, APB transfer, reset edge, output word and irq change. The scenario of a test is written by ``dv/vtx/gen_vtx_cases.py`` from its definition in ``dv/tests/cases/vtx`` and the recipe that the definition names, so a test is fixed by its recipe and seed.
+Every top-level test drives ``fu_vtx_top`` from the SystemVerilog testbench in ``dv/vtx/tb``. Link drivers play the words of the track links, 18 unless the run sets TRACK_LINKS (``VTX_TRACK_LINKS`` of ``dv/vtx/run_test.sh``), an APB host runs the test's register transfers and resets, and a logger writes every input word, APB transfer, reset edge, output word and irq change. The scenario of a test is written by ``dv/vtx/gen_vtx_cases.py`` from its definition in ``dv/tests/cases/vtx`` and the recipe that the definition names, so a test is fixed by its recipe and seed.
 
 A clock cycle of the testbench lasts eight time steps. A reset of a scenario holds ``rst_n`` low at a given number of rising edges, and it falls and rises at a given step of a cycle, the falling clock edge unless the scenario names another. No edge of ``rst_n`` shares a time step with a rising edge of ``clk``, so every edge of ``rst_n`` is first sampled at a known rising edge.
 
 The checker ``dv/vtx/model/fu_vtx_check.py`` replays the log through the bit-exact model ``dv/vtx/model/fu_vtx_model.py``, which is written from the interface datasheet. It compares every output word in its cycle, every APB read and error response and the irq level with the model. The model passes ``rst_n`` as sampled at each rising edge through two stages, so a reset first sampled at edge A shows at the outputs from cycle A + 2, and the logic works again from edge R + 2 when ``rst_n`` is first sampled high at edge R. An APB transfer must complete in cycle c + 1, where c is the first cycle from its first access cycle on in which the logic is out of reset and stays out of reset in cycle c + 1. A transfer under way at a reset therefore completes normally when that falls in cycle A + 1 or earlier, and otherwise in cycle R + 3. A test passes when every comparison matches and the number of emitted and discarded events is the one that the test expects.
 
-Bound SystemVerilog checkers in ``dv/vtx/checkers`` carry the assertions of every unit and run in every test, so an assertion failure fails the test. The testbench stops a test that runs 2,000 cycles past its planned end.
+Bound SystemVerilog checkers in ``dv/vtx/checkers`` carry the assertions of every unit and run in every test of the RTL, so an assertion failure fails the test. The gate-level run leaves them out (section 3.7). The testbench stops a test that runs 2,000 cycles past its planned end.
 
 Power-on
 --------
@@ -38,6 +38,7 @@ vtx-throughput ``dv/vtx/throughput/run_throughput.sh`` 10,000 events in one back
 vtx-two-modes  ``dv/vtx/run_two_modes.sh``             The vertex finder feeding two correlators (section 5)
 vtx-coverage   ``dv/coverage/run_coverage.sh vtx``     Line, branch and cover point coverage of the same tests
 vtx-mutants    ``dv/vtx/mutants/run_vtx_mutants.sh``   The mutant table of ``dv/vtx/mutants``
+vtx-gate       ``dv/gate/run_vtx_gate.sh``             The layout flow's netlist in one test and from X (section 3.7)
 ============== ======================================= ========================================================
 
 Top-level tests
@@ -182,6 +183,34 @@ The tests below cover the register map, the sticky bits and reset.
      - Eight resets of the block alone while the track links and the APB host run on, with ``rst_n`` falling at every step of a cycle from 1 to 7 and rising at steps 1 to 7. They fall in a cycle with the vertex word (``tvalid`` and ``tlast`` high) on the output links, in one with the header word, in the cycle before the header, while frames fill and while events are in flight, and in the setup, first access and completion cycles of an APB transfer. Two of them are sampled low at a single edge, one of which falls at step 7 and rises at step 1 of the next cycle. ``irq`` is high at every reset and frames of the next event run through it. The outputs follow the model, and the port-edge monitor runs throughout.
    * - vtx_apb_first_cycle_after_reset
      - APB transfers whose access cycle is one of the first cycles after a reset.
+
+Gate-level run
+--------------
+
+``make vtx-gate`` runs ``dv/gate/run_vtx_gate.sh`` outside CI, after ``make vtx-pnr-synth`` has written the layout flow's synthesized netlist of the whole reduced fu_vtx_top. That is the build that ``make vtx-pnr`` lays out, at the sizes of the ``FU_VTX_PNR_PARAMS`` line of ``syn/orfs/vtx_config.mk``. The run reads its sizes from that line, so no other file spells them. The layout routes the same build whole, but the run takes the synthesized netlist that the requirements' release check names, before placement, so it has no buffers, hold cells or clock tree of a layout. ``make gate`` runs it beside the gate-level runs of the other two blocks.
+
+The netlist's fu_vtx_top has no parameters. The testbench of ``dv/vtx/tb`` therefore takes TRACK_LINKS as a define, and its parameter overrides are dropped. A port width that differs is only a warning in Verilator and Icarus, so the run reads the widths of ``track_tvalid`` and ``vertex_tvalid`` from the netlist and fails when they do not match the sizes. The bound checkers of ``dv/vtx/checkers``, the port-edge monitor among them, and the SVA forms of the proofs bind to RTL modules, so the gate build leaves them out. The test is checked by the model alone.
+
+The Verilator run takes ``dv/gate/fu_gate_cells.v`` in place of the platform's sequential cell models, for the reason that ``doc/test_plan.rst`` gives in its gate-level run. The run first compares those models with the platform's in Icarus, as the correlator's run does.
+
+The table below lists the checks and what each must show.
+
+.. list-table:: Gate-level checks
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Pass condition
+   * - Cell models
+     - Both traces complete, every known value equal, at least 47 of 48 outputs known in each sample
+   * - Top-level test
+     - vtx_back_to_back_full in Verilator with the netlist and the RAM macro models, its scenario generated for the sizes of the reduced build. ``dv/vtx/model/fu_vtx_check.py`` compares the log with the model, with the numbers of emitted and discarded events that the test expects. A test that cannot apply at those sizes fails the run.
+   * - Reset from X
+     - In Icarus with the platform's models and ``rst_n`` low from time 0, every bit of ``vertex_tvalid`` and ``vertex_tlast``, ``apb_pready``, ``apb_pslverr`` and ``irq`` known at every falling edge from the one after the second rising edge on, a CONFIG_ID read that returns the value of the build's sizes, and the check failing with each of them forced to X
+
+The reset bench ``dv/gate/fu_vtx_gate_reset_tb.v`` holds every track link idle and takes its clock, ``rst_n`` and APB read from ``dv/gate/fu_gate_reset_host.v``. It holds ``rst_n`` low for eight cycles and checks 200 cycles after the release, with the CONFIG_ID read among them. The expected CONFIG_ID is built from the sizes at the field positions of the datasheet's register table. The data outputs are checked only through that read. The bench then runs once for each control output with that output forced to X, and each of these runs must fail on the unknown output. The netlist drives the three links' valid bits from one flop and their last bits from another, so the bench forces a copy of each bit, and a forced bit changes no other.
+
+A missing tool, cell model, macro model or netlist fails the run. So do a sizes line that is missing or holds an item other than a size and its count, and a build that fails. The test fails the run when it cannot apply at the sizes, differs from the model or leaves a report line unparsed. The reset check fails it when the plain run does not print its pass line, or when a forced run does not name its output, does not see it unknown or does not fail.
 
 Throughput run
 ==============
