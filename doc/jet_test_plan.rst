@@ -282,7 +282,7 @@ The table below lists the checks and what each must show.
    * - Reset from X
      - In Icarus with the platform's models and ``rst_n`` low from time 0, every bit of ``region_tready``, ``jet_tvalid``, ``jet_tlast``, ``apb_pready``, ``apb_pslverr`` and ``irq`` known at every falling edge from the one after the second rising edge on, a CONFIG_ID read that returns the value of the build's sizes, and the check failing with each of them forced to X
 
-The reset bench ``dv/gate/fu_jet_gate_reset_tb.v`` holds every region link idle and takes its clock, ``rst_n`` and APB read from ``dv/gate/fu_gate_reset_host.v``. It holds ``rst_n`` low for eight cycles and checks 200 cycles after the release, with the CONFIG_ID read among them. The expected CONFIG_ID is built from REGIONS, KEPT, the seed count and the examination limit at the field positions of the datasheet's register table. The data outputs are checked only through that read. The bench then runs once for each control output with that output forced to X, and each of these runs must fail on the unknown output.
+The reset bench ``dv/gate/fu_jet_gate_reset_tb.v`` holds every region link idle and takes its clock, ``rst_n`` and APB read from ``dv/gate/fu_gate_reset_host.v``. It holds ``rst_n`` low for eight cycles and checks 200 cycles after the release, with the CONFIG_ID read among them. The expected CONFIG_ID is built from REGIONS, KEPT, and the seed count and the examination limit of the jet model, at the field positions of the datasheet's register table. The data outputs are checked only through that read. The bench then runs once for each control output with that output forced to X, and each of these runs must fail on the unknown output.
 
 A missing tool, cell model, macro model or netlist fails the run. So do a sizes line that is missing or holds an item other than REGIONS or KEPT with a count, a size of the include files that cannot be read, a port width that differs and a build that fails. The test fails the run when it cannot apply at the sizes, differs from the model or leaves a report line unparsed. The reset check fails it when the plain run does not print its pass line, or when a forced run does not name its output, does not see it unknown or does not fail.
 

@@ -189,7 +189,7 @@ Gate-level run
 
 ``make vtx-gate`` runs ``dv/gate/run_vtx_gate.sh`` outside CI, after ``make vtx-pnr-synth`` has written the layout flow's synthesized netlist of the whole reduced fu_vtx_top. That is the build that ``make vtx-pnr`` lays out, at the sizes of the ``FU_VTX_PNR_PARAMS`` line of ``syn/orfs/vtx_config.mk``. The run reads its sizes from that line, so no other file spells them. The layout routes the same build whole, but the run takes the synthesized netlist that the requirements' release check names, before placement, so it has no buffers, hold cells or clock tree of a layout. ``make gate`` runs it beside the gate-level runs of the other two blocks.
 
-The netlist's fu_vtx_top has no parameters. The testbench of ``dv/vtx/tb`` therefore takes TRACK_LINKS as a define, and its parameter overrides are dropped. A port width that differs is only a warning in Verilator and Icarus, so the run reads the widths of ``track_tvalid`` and ``vertex_tvalid`` from the netlist and fails when they do not match the sizes. The bound checkers of ``dv/vtx/checkers``, the port-edge monitor among them, and the SVA forms of the proofs bind to RTL modules, so the gate build leaves them out. The test is checked by the model alone.
+The netlist's fu_vtx_top has no parameters. The testbench of ``dv/vtx/tb`` therefore takes TRACK_LINKS as a define, and its parameter overrides are dropped. A port width that differs is only a warning in Verilator and Icarus, so the run reads the widths of ``track_tvalid``, ``vertex_tvalid`` and ``apb_paddr`` from the netlist and fails when they do not match the sizes and the register map. The bound checkers of ``dv/vtx/checkers``, the port-edge monitor among them, and the SVA forms of the proofs bind to RTL modules, so the gate build leaves them out. The test is checked by the model alone.
 
 The Verilator run takes ``dv/gate/fu_gate_cells.v`` in place of the platform's sequential cell models, for the reason that ``doc/test_plan.rst`` gives in its gate-level run. The run first compares those models with the platform's in Icarus, as the correlator's run does.
 

@@ -68,13 +68,20 @@ for size in "${sizes[@]}"; do
   [[ "${size#*=}" =~ ^[1-9][0-9]*$ ]] || fail "FU_JET_REDUCED_PARAMS item $size is not a count"
 done
 
-# The fixed sizes as the RTL defines them. The CONFIG_ID field positions come
-# from the datasheet's register table, not from the RTL's register map, so
-# that a wrong position in the RTL shows.
-header_value JET_SEEDS "$include/fu_jet_fields.vh"
-jets=$value
-header_value JET_SEED_EXAMINE "$include/fu_jet_fields.vh"
-examine=$value
+# The seed count and examination limit come from the jet model and the
+# CONFIG_ID field positions from the datasheet's register table, so that a
+# wrong value or position in the RTL shows.
+fixed=$(python3 -c '
+import sys
+sys.path.insert(0, "dv/jet/model")
+import fu_jet_model
+print(fu_jet_model.JETS, fu_jet_model.SEED_EXAMINE)' 2>&1) ||
+  fail "jet model constants JETS and SEED_EXAMINE not read from dv/jet/model: ${fixed##*$'\n'}"
+[[ "$fixed" =~ ^([1-9][0-9]*)\ ([1-9][0-9]*)$ ]] && [ "${BASH_REMATCH[1]}" -le 255 ] &&
+  [ "${BASH_REMATCH[2]}" -le 255 ] ||
+  fail "jet model constants JETS and SEED_EXAMINE are not two counts of 1 to 255: $fixed"
+jets=${BASH_REMATCH[1]}
+examine=${BASH_REMATCH[2]}
 config_id=$((regions | kept << 8 | jets << 16 | examine << 24))
 header_value JET_APB_ADDRESS_WIDTH "$include/fu_jet_csr_map.vh"
 address_width=$value

@@ -214,7 +214,7 @@ Vertex finder:
 | Layout of the reduced build (4 of 18 track links), 17,692 cells in the flow's synthesis, of which 3,072 flip-flops, and 8 macros | all 21,435 signal nets routed, 0 router DRC violations | every net routed, no violation | vtx-pnr |
 | Slack of that layout at 425 MHz, slow (WC) and fast (BC) corners | setup +710.00 ps WC and +1,450.37 ps BC, hold +60.18 ps WC and +20.39 ps BC | 0 or more | vtx-pnr |
 | Slack of its paths to the output ports with clear and preset arcs timed, of which 212 pass a flop's clear from the reset synchronizer | setup +790.72 ps WC and +1,241.39 ps BC, hold +465.44 ps WC and +308.86 ps BC, the reset paths alone setup +790.72 ps WC and +1,241.39 ps BC, hold +791.30 ps WC and +474.44 ps BC | 0 or more | vtx-pnr |
-| The layout flow's synthesized netlist of the reduced build (4 track links, 17,692 cells and 8 macros) in one top-level test and through reset from X | vtx_back_to_back_full passes, 144 output words and 20 APB transfers equal to the model in 24 events. From X in Icarus every control output is known in all 207 cycles checked, CONFIG_ID reads 0x00033004, and the check fails on the unknown output with each of the 9 forced to X | one test passes, every control output known | vtx-gate |
+| The layout flow's synthesized netlist of the reduced build (4 track links, 17,692 cells and 8 macros) in one top-level test and through reset from X | vtx_back_to_back_full passes, 144 output words and 20 APB transfers equal to the model, 24 of 24 events. From X in Icarus every control output is known in all 207 cycles checked, CONFIG_ID reads 0x00033004, and the check fails on the unknown output with each of the 9 forced to X | one test passes, every control output known | vtx-gate |
 | Line and branch coverage of the RTL, exclusions with reasons | 100.0% of 876 lines, 100.0% of 448 branch arms, all 53 cover points hit | 90% | vtx-coverage |
 | Formal proofs and covers | 5 of 5 pass: read-modify-write forwarding by induction, bank ownership unbounded at 2 and 5 links, 2 cover runs | | vtx-formal |
 | Mutants | 27 killed, 1 proved equivalent by SymbiYosys (v34), 2 waived with their reasons (v20, v33), 0 not run | every mutant killed or proved equivalent, at most two waived | vtx-mutants |
