@@ -242,7 +242,7 @@ Jet and missing-energy engine:
 | Formal proofs and covers | 18 of 18 pass: bank ownership and kept-count clear unbounded at 2 and 3 regions with the accept spacing they rest on, output framing, merge node order with and without its head register, seed tree refill and descriptor hold at 18 and 3 regions, staging and commit, 6 cover runs | | jet-formal |
 | Mutants | 33 killed (24 by bound assertions, 7 by the model check, 2 by the watchdog), 0 survived, 0 not run | every mutant killed or proved equivalent, at most two waived | jet-mutants |
 
-``make check`` took 1,926 s on 8 cores in the last run (``.ci/run`` on a clean clone of the RTL and tests of this README), within the 50 minutes it aims at. ``make synth`` and a re-read of the layout reports shared the machine for its first 15 minutes. The mutant runs were the longest steps, 914 s for the vertex finder and 898 s for the jet engine, and ran at the same time as the correlator's. Each mutant's testbench build goes through ccache, which ``.ci/run`` installs, and each mutant's copy is deleted once its outcome is known. The proofs took 77 s of wall time for the correlator, 115 s for the vertex finder and 190 s for the jet engine.
+``make check`` took 1,602 s on 8 cores in the last run (``.ci/run`` on a clean clone of the RTL and tests of this README), within the 50 minutes it aims at. The vertex finder's and the jet engine's gate-level runs shared the machine for 12 minutes of it. The mutant runs were the longest steps, 769 s for the vertex finder and 764 s for the jet engine, and ran at the same time as the correlator's. Each mutant's testbench build goes through ccache, which ``.ci/run`` installs, and each mutant's copy is deleted once its outcome is known. The proofs took 70 s of wall time for the correlator, 86 s for the vertex finder and 104 s for the jet engine.
 
 ``make pnr`` lays out every block with the stock layout flow, through ``syn/orfs/run_layouts.sh``, from one configuration per block (``syn/orfs/config.mk``, ``syn/orfs/vtx_config.mk`` and ``syn/orfs/jet_config.mk``) and the SDC ``syn/fu_constraints.sdc``, which the three blocks share. The full size of every block is past the 40,000 cells that the layout flow takes in reasonable time and memory on the 24 GB machines used here, so each block is laid out at a reduced size. Every unit scales with its top's parameters. The vertex finder's reduced build keeps 4 of the 18 track links and every other size, about 17,700 cells in the flow's synthesis, and is laid out whole. The correlator's reduced build is the fu_top of ``syn/reduced.mk``, with TRACKS 8, HADRONIC 6, EM 4, MUONS 2, PAIR_UNITS 2, LINK_LANES 3 and CANDIDATES 8, and the jet engine's is the fu_jet_top of ``syn/jet_reduced.mk``, 6 regions of 4 kept candidates with one cluster lane. Both are still past 40,000 cells (45,029 and 42,288 in the flow's synthesis, ``make pnr-synth`` and ``make jet-pnr-synth``), so they are laid out unit by unit. Each module that the top instantiates from its own file in ``rtl/`` becomes a top of its own, with the values that the reduced build gives the parameters it declares. fu_reset_sync, which every block shares, is laid out once alone and again inside the whole vertex finder. A unit's ports take the SDC's port budgets, a quarter of the period for input and for output delay, so a path between two units is checked as two halves against those budgets and not as one path. The Makefile's lint and reduced suites, the layout configurations and the gate-level runs read the two reduced-build files and the vertex finder's layout configuration, so no other file spells the sizes. At the correlator's reduced size an event meets a kept-neutral limit of 4 and 8 candidates, so both truncations occur, and the latency is 296 cycles as at the full size.
 
