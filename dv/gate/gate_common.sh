@@ -7,7 +7,9 @@
 # and block. gate_setup checks the tools and finds the cell and macro models,
 # gate_cell_check compares the project's sequential cell models with the
 # platform's, and gate_reset_checks runs a built reset bench from X, plain and
-# with each control output forced to X.
+# with each control output forced to X. The vertex finder's and the jet
+# engine's runs also share the reading of include values, netlist ports,
+# scenario expectations and model reports.
 
 fail() {
   echo "$block gate: $*" >&2
@@ -42,6 +44,83 @@ gate_setup() {
   for model in "${macro_models[@]}"; do
     [ -f "$model" ] || fail "macro model $model not found"
   done
+}
+
+# -----------------------------------------------------------------------------
+# Include values and netlist ports
+# -----------------------------------------------------------------------------
+# gate_header_value <name> <file> sets value to a localparam or define of an
+# include file, in decimal
+gate_header_value() {
+  local text
+  text=$(awk -v name="$1" '($1 == "localparam" && $2 == name && $3 == "=") || ($1 == "`define" && $2 == name) {
+    text = ($1 == "`define") ? $3 : $4
+    sub(/;$/, "", text)
+    print text
+    exit
+  }' "$2")
+  if [[ "$text" =~ ^[0-9]+$ ]]; then
+    value=$text
+  elif [[ "$text" =~ ^[0-9]*\'[hH]([0-9a-fA-F_]+)$ ]]; then
+    value=$((16#${BASH_REMATCH[1]//_/}))
+  else
+    fail "$1 not found or not a number in $2"
+  fi
+}
+
+# gate_ports <module> <netlist> <port=width...> fails unless the netlist's
+# module declares each port with that width. A width that differs at an
+# instance is only a warning in Verilator and Icarus.
+gate_ports() {
+  local module=$1 netlist=$2 ports port
+  shift 2
+  ports=$(awk -v module="$module" '
+    $1 == "module" && ($2 == module || index($2, module "(") == 1) { inside = 1; next }
+    inside && $1 == "endmodule" { exit }
+    inside && ($1 == "input" || $1 == "output") {
+      if ($2 ~ /^\[[0-9]+:0\]$/) {
+        width = $2
+        gsub(/[\[\]]/, "", width)
+        split(width, bounds, ":")
+        name = $3
+        size = bounds[1] + 1
+      } else {
+        name = $2
+        size = 1
+      }
+      sub(/;$/, "", name)
+      printf "%s=%d ", name, size
+    }' "$netlist")
+  for port in "$@"; do
+    [[ " $ports" == *" $port "* ]] || fail "netlist $module has no port ${port%%=*} of width ${port#*=}"
+  done
+}
+
+# -----------------------------------------------------------------------------
+# Scenario and model check
+# -----------------------------------------------------------------------------
+# gate_expectations <scenario> sets seed and the model check's expect options
+gate_expectations() {
+  local emitted discarded
+  seed=$(awk '$1 == "SEED" { print $2; exit }' "$1")
+  emitted=$(awk '$1 == "EXPECT_EMITTED" { print $2; exit }' "$1")
+  discarded=$(awk '$1 == "EXPECT_DISCARDED" { print $2; exit }' "$1")
+  [ -n "$seed" ] || fail "no SEED in $1"
+  [[ "$emitted" =~ ^[1-9][0-9]*$ ]] || fail "no EXPECT_EMITTED count in $1"
+  expect=(--expect-emitted "$emitted")
+  [ -n "$discarded" ] && expect+=(--expect-discarded "$discarded")
+}
+
+# gate_model_check <checker> <log> <report> compares the log with the model
+# and prints the report's summary, which must parse
+gate_model_check() {
+  local compared passed
+  python3 "$1" "$2" "${expect[@]}" --report "$3" >/dev/null 2>&1 ||
+    fail "$test_name differs from the model, see $3"
+  compared=$(tail -n 2 "$3" | head -n 1 | sed -n 's/^check: \(.* compared\)$/\1/p')
+  passed=$(tail -n 1 "$3" | sed -n 's/^check: \([0-9]* passed, 0 failed\)$/\1/p')
+  [ -n "$compared" ] && [ -n "$passed" ] || fail "$test_name check report not parsed, see $3"
+  echo "$block gate: $test_name $compared, $passed"
 }
 
 # -----------------------------------------------------------------------------

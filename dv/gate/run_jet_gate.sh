@@ -32,29 +32,10 @@ gate_setup
 # -----------------------------------------------------------------------------
 # Sizes and CONFIG_ID
 # -----------------------------------------------------------------------------
-# header_value <name> <file> sets value to a localparam or define of an
-# include file, in decimal
-header_value() {
-  local text
-  text=$(awk -v name="$1" '($1 == "localparam" && $2 == name && $3 == "=") || ($1 == "`define" && $2 == name) {
-    text = ($1 == "`define") ? $3 : $4
-    sub(/;$/, "", text)
-    print text
-    exit
-  }' "$2")
-  if [[ "$text" =~ ^[0-9]+$ ]]; then
-    value=$text
-  elif [[ "$text" =~ ^[0-9]*\'[hH]([0-9a-fA-F_]+)$ ]]; then
-    value=$((16#${BASH_REMATCH[1]//_/}))
-  else
-    fail "$1 not found or not a number in $2"
-  fi
-}
-
 include=rtl/include
-header_value FU_JET_REGIONS "$include/fu_jet_defaults.vh"
+gate_header_value FU_JET_REGIONS "$include/fu_jet_defaults.vh"
 regions=$value
-header_value FU_JET_KEPT "$include/fu_jet_defaults.vh"
+gate_header_value FU_JET_KEPT "$include/fu_jet_defaults.vh"
 kept=$value
 read -r -a sizes < <(awk '$1 == "FU_JET_REDUCED_PARAMS" && $2 == ":=" && NF % 2 == 0 {
   for (i = 3; i < NF; i += 2) printf "%s=%s ", $i, $(i + 1) }' syn/jet_reduced.mk)
@@ -83,18 +64,10 @@ print(fu_jet_model.JETS, fu_jet_model.SEED_EXAMINE)' 2>&1) ||
 jets=${BASH_REMATCH[1]}
 examine=${BASH_REMATCH[2]}
 config_id=$((regions | kept << 8 | jets << 16 | examine << 24))
-header_value JET_APB_ADDRESS_WIDTH "$include/fu_jet_csr_map.vh"
+gate_header_value JET_APB_ADDRESS_WIDTH "$include/fu_jet_csr_map.vh"
 address_width=$value
 
-# The netlist's ports at these sizes. A width that differs is only a warning
-# in Verilator and Icarus, so it is checked here.
-ports=$(awk '$1 == "module" && $2 ~ /^fu_jet_top($|\()/ { found = 1; next }
-  found && ($1 == "input" || $1 == "output") { print $2, $3 }
-  found && $1 == "endmodule" { exit }' "$netlist")
-[ "$(awk '$2 == "region_tready;" { print $1 }' <<<"$ports")" = "[$((regions - 1)):0]" ] ||
-  fail "netlist fu_jet_top has no output region_tready of $regions bits"
-[ "$(awk '$2 == "apb_paddr;" { print $1 }' <<<"$ports")" = "[$((address_width - 1)):0]" ] ||
-  fail "netlist fu_jet_top has no input apb_paddr of $address_width bits"
+gate_ports fu_jet_top "$netlist" "region_tready=$regions" "apb_paddr=$address_width"
 
 rm -rf "$work"
 mkdir -p "$work"
@@ -114,13 +87,7 @@ python3 dv/jet/gen_jet_cases.py --regions "$regions" --kept "$kept" "$test_name"
 status=$?
 [ $status -ne 3 ] || fail "$test_name cannot run at REGIONS=$regions KEPT=$kept, see $folder/generate.out"
 [ $status -eq 0 ] || fail "$test_name scenario generation failed, see $folder/generate.out"
-seed=$(awk '$1 == "SEED" { print $2; exit }' "$folder/scenario.txt")
-emitted=$(awk '$1 == "EXPECT_EMITTED" { print $2; exit }' "$folder/scenario.txt")
-discarded=$(awk '$1 == "EXPECT_DISCARDED" { print $2; exit }' "$folder/scenario.txt")
-[ -n "$seed" ] || fail "no SEED in $folder/scenario.txt"
-[[ "$emitted" =~ ^[1-9][0-9]*$ ]] || fail "no EXPECT_EMITTED count in $folder/scenario.txt"
-expect=(--expect-emitted "$emitted")
-[ -n "$discarded" ] && expect+=(--expect-discarded "$discarded")
+gate_expectations "$folder/scenario.txt"
 
 # The netlist's fu_jet_top has no parameters, so the testbench's overrides of
 # its sizes are dropped (PINNOTFOUND) and the testbench takes them as defines.
@@ -139,12 +106,7 @@ verilator "${arguments[@]}" >"$work/verilator.log" 2>&1 ||
 "$work/verilator/Vfu_jet_tb_gate" +scenario="$folder/scenario.txt" +log="$folder/sim.log" \
   +verilator+rand+reset+2 +verilator+seed+"$seed" >"$folder/sim.out" 2>&1 ||
   fail "$test_name simulation failed, see $folder/sim.out"
-python3 "$checker" "$folder/sim.log" "${expect[@]}" --report "$folder/check.out" >/dev/null 2>&1 ||
-  fail "$test_name differs from the model, see $folder/check.out"
-compared=$(tail -n 2 "$folder/check.out" | head -n 1 | sed -n 's/^check: \(.* compared\)$/\1/p')
-passed=$(tail -n 1 "$folder/check.out" | sed -n 's/^check: \([0-9]* passed, 0 failed\)$/\1/p')
-[ -n "$compared" ] && [ -n "$passed" ] || fail "$test_name check report not parsed, see $folder/check.out"
-echo "$block gate: $test_name $compared, $passed"
+gate_model_check "$checker" "$folder/sim.log" "$folder/check.out"
 
 # -----------------------------------------------------------------------------
 # Reset from X in Icarus

@@ -37,9 +37,9 @@ read -r -a sizes < <(awk '$1 == "FU_VTX_PNR_PARAMS" && ($2 == "?=" || $2 == ":="
 [ ${#sizes[@]} -gt 0 ] || fail "FU_VTX_PNR_PARAMS not found or not in pairs in syn/orfs/vtx_config.mk"
 declare -A size
 for name in TRACK_LINKS LINK_TRACKS OUTPUT_LINKS; do
-  size[$name]=$(awk -v name="FU_VTX_$name" '$1 == "`define" && $2 == name && $3 ~ /^[0-9]+$/ { print $3 }' \
-    rtl/include/fu_vtx_defaults.vh)
-  [[ "${size[$name]}" =~ ^[1-9][0-9]*$ ]] || fail "default of $name not found in rtl/include/fu_vtx_defaults.vh"
+  gate_header_value "FU_VTX_$name" rtl/include/fu_vtx_defaults.vh
+  [ "$value" -gt 0 ] || fail "default of $name in rtl/include/fu_vtx_defaults.vh is not a count"
+  size[$name]=$value
 done
 for item in "${sizes[@]}"; do
   [[ "$item" =~ ^TRACK_LINKS=[1-9][0-9]*$ ]] ||
@@ -50,28 +50,9 @@ done
 # not from the RTL's register map, so that a wrong position in the RTL shows
 config_id=$((size[TRACK_LINKS] | size[LINK_TRACKS] << 8 | size[OUTPUT_LINKS] << 16))
 control_outputs=$((2 * size[OUTPUT_LINKS] + 3))
-address_width=$(awk '$1 == "localparam" && $2 == "VTX_APB_ADDRESS_WIDTH" && $3 == "=" && $4 ~ /^[0-9]+;$/ {
-  print $4 + 0; exit }' rtl/include/fu_vtx_csr_map.vh)
-[[ "$address_width" =~ ^[1-9][0-9]*$ ]] ||
-  fail "VTX_APB_ADDRESS_WIDTH not found or not a number in rtl/include/fu_vtx_csr_map.vh"
-
-# The netlist's ports must have the widths of these sizes and of the register
-# map, which a width mismatch at the instance would only warn about
-ports=$(awk '
-  $1 == "module" && $2 ~ /^fu_vtx_top\(/ { inside = 1; next }
-  inside && $1 == "endmodule" { exit }
-  inside && ($1 == "input" || $1 == "output") && $2 ~ /^\[[0-9]+:0\]$/ {
-    name = $3
-    sub(/;$/, "", name)
-    width = $2
-    gsub(/[\[\]]/, "", width)
-    split(width, bounds, ":")
-    printf "%s=%d ", name, bounds[1] + 1
-  }' "$netlist")
-for port in "track_tvalid=${size[TRACK_LINKS]}" "vertex_tvalid=${size[OUTPUT_LINKS]}" \
-  "apb_paddr=$address_width"; do
-  [[ " $ports" == *" $port "* ]] || fail "netlist fu_vtx_top has no port ${port%%=*} of width ${port#*=}"
-done
+gate_header_value VTX_APB_ADDRESS_WIDTH rtl/include/fu_vtx_csr_map.vh
+gate_ports fu_vtx_top "$netlist" "track_tvalid=${size[TRACK_LINKS]}" "vertex_tvalid=${size[OUTPUT_LINKS]}" \
+  "apb_paddr=$value"
 
 rm -rf "$work"
 mkdir -p "$work"
@@ -102,22 +83,11 @@ python3 dv/vtx/gen_vtx_cases.py --track-links "${size[TRACK_LINKS]}" "$test_name
 status=$?
 [ $status -ne 3 ] || fail "$test_name does not apply at TRACK_LINKS ${size[TRACK_LINKS]}, see $folder/generate.out"
 [ $status -eq 0 ] || fail "scenario generation, see $folder/generate.out"
-seed=$(awk '$1 == "SEED" { print $2; exit }' "$folder/scenario.txt")
-emitted=$(awk '$1 == "EXPECT_EMITTED" { print $2; exit }' "$folder/scenario.txt")
-discarded=$(awk '$1 == "EXPECT_DISCARDED" { print $2; exit }' "$folder/scenario.txt")
-[ -n "$seed" ] || fail "no SEED in $folder/scenario.txt"
-[[ "$emitted" =~ ^[1-9][0-9]*$ ]] || fail "no EXPECT_EMITTED count in $folder/scenario.txt"
-expect=(--expect-emitted "$emitted")
-[ -n "$discarded" ] && expect+=(--expect-discarded "$discarded")
+gate_expectations "$folder/scenario.txt"
 "$work/verilator/Vfu_vtx_tb_gate" +scenario="$folder/scenario.txt" +log="$folder/sim.log" \
   +verilator+rand+reset+2 +verilator+seed+"$seed" >"$folder/sim.out" 2>&1 ||
   fail "$test_name simulation failed, see $folder/sim.out"
-python3 dv/vtx/model/fu_vtx_check.py "$folder/sim.log" "${expect[@]}" --report "$folder/check.out" \
-  >/dev/null 2>&1 || fail "$test_name differs from the model, see $folder/check.out"
-compared=$(tail -n 2 "$folder/check.out" | head -n 1 | sed -n 's/^check: \(.* compared\)$/\1/p')
-passed=$(tail -n 1 "$folder/check.out" | sed -n 's/^check: \([0-9]* passed, 0 failed\)$/\1/p')
-[ -n "$compared" ] && [ -n "$passed" ] || fail "$test_name check report not parsed, see $folder/check.out"
-echo "$block gate: $test_name $compared, $passed"
+gate_model_check dv/vtx/model/fu_vtx_check.py "$folder/sim.log" "$folder/check.out"
 
 # -----------------------------------------------------------------------------
 # Reset from X in Icarus
